@@ -80,7 +80,11 @@ module kur_ram_1r1w #(
       end
     end
 
-    assign rd_data_o = rd_data_rows[rd_row_q][Width-1:0];
+    if (Rows > 1) begin : gen_read_mux
+      assign rd_data_o = rd_data_rows[rd_row_q][Width-1:0];
+    end else begin : gen_read_direct
+      assign rd_data_o = rd_data_rows[0][Width-1:0];
+    end
 `endif
   end else begin : gen_flops
     logic [Width-1:0] mem_q[Depth];
