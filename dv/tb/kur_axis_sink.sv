@@ -1,0 +1,289 @@
+// AXI4-Stream egress sink and checker
+
+module kur_axis_sink
+  import kur_pkg::*;
+  import kur_tb_pkg::*;
+#(
+    parameter type egress_req_t = kur_pkg::egress_req_t,
+    parameter type egress_rsp_t = kur_pkg::egress_rsp_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input egress_req_t axis_req_i,
+    output egress_rsp_t axis_rsp_o
+);
+
+  typedef enum {
+    ExpectBeat,
+    ExpectAny,
+    ExpectResetMark
+  } expect_kind_e;
+
+  typedef struct {
+    expect_kind_e kind;
+    int line;
+    int unsigned min_beats;
+    int unsigned max_beats;
+    logic user;
+    logic last;
+    logic [EgressKeepW-1:0] keep;
+    logic [EgressDataW-1:0] data;
+  } expect_t;
+
+  // Expected beats and settings
+  expect_t expected[$];
+  string source_path = "egress.txt";
+  int position = 0;
+  int unsigned any_count = 0;
+  int unsigned stall_percent = 0;
+  longint unsigned random_state = 1;
+
+  // Tallies for rate checks and cover points
+  int unsigned beats_seen = 0;
+  int unsigned total_beats = 0;
+  longint unsigned last_beat_cycle = 0;
+  int unsigned stalls = 0;
+  int unsigned frames = 0;
+  int unsigned error_beats = 0;
+  int unsigned partial_keeps = 0;
+  int unsigned any_beats = 0;
+  int unsigned resets_in_traffic = 0;
+  bit running = 0;
+
+  function automatic void configure(longint unsigned seed, int unsigned percent);
+    random_state  = seed_state(seed, 3);
+    stall_percent = percent > 100 ? 100 : percent;
+  endfunction
+
+  // Load egress.txt; a missing file means no beat is expected
+  function automatic int load(string path);
+    int handle;
+    string text;
+    int line = 0;
+    string word;
+    expect_t item;
+    source_path = path;
+    handle = $fopen(path, "r");
+    if (handle == 0) return -1;
+    while ($fgets(
+        text, handle
+    ) != 0) begin
+      line++;
+      if (!is_content(text)) continue;
+      text = trim(text);
+      item = '{
+          kind: ExpectBeat,
+          line: line,
+          min_beats: 1,
+          max_beats: 1,
+          user: 1'b0,
+          last: 1'b0,
+          keep: '0,
+          data: '0
+      };
+      word = first_word(text);
+      if (word == "any") begin
+        item.kind = ExpectAny;
+        if (word_count(text) == 2 && $sscanf(text, "any %d", item.min_beats) == 1) begin
+          item.max_beats = item.min_beats;
+        end else if (word_count(
+                text
+            ) != 3 || $sscanf(
+                text, "any %d %d", item.min_beats, item.max_beats
+            ) != 2 || item.max_beats < item.min_beats) begin
+          check_failed("sink", $sformatf("%s line %0d: cannot parse '%s'", path, line, text));
+        end
+        if (item.max_beats == 0) continue;
+        total_beats += item.min_beats;
+      end else if (word == "reset") begin
+        item.kind = ExpectResetMark;
+      end else begin
+        if (word_count(
+                text
+            ) != 4 || word_length(
+                text, 0
+            ) != 1 || word_length(
+                text, 1
+            ) != 1 || word_length(
+                text, 2
+            ) != EgressKeepW / 4 || word_length(
+                text, 3
+            ) != EgressDataW / 4 || !is_hex_word(
+                text, 2
+            ) || !is_hex_word(
+                text, 3
+            ) || $sscanf(
+                text, "%h %h %h %h", item.user, item.last, item.keep, item.data
+            ) != 4)
+          check_failed("sink", $sformatf("%s line %0d: cannot parse '%s'", path, line, text));
+        total_beats++;
+      end
+      expected.push_back(item);
+    end
+    $fclose(handle);
+    return total_beats;
+  endfunction
+
+  // Every expected beat has arrived
+  function automatic bit complete();
+    for (int i = position; i < expected.size(); i++) begin
+      if (expected[i].kind != ExpectResetMark) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic int unsigned beats_left();
+    int unsigned count = 0;
+    for (int i = position; i < expected.size(); i++) begin
+      if (expected[i].kind == ExpectBeat) count++;
+      if (expected[i].kind == ExpectAny) count += expected[i].min_beats;
+    end
+    return count;
+  endfunction
+
+  function automatic void skip_to_reset_mark();
+    for (int i = position; i < expected.size(); i++) begin
+      if (expected[i].kind == ExpectResetMark) begin
+        position  = i + 1;
+        any_count = 0;
+        return;
+      end
+    end
+  endfunction
+
+  function automatic string describe(logic user, logic last, logic [EgressKeepW-1:0] keep,
+                                     logic [EgressDataW-1:0] data);
+    return $sformatf("tuser %b tlast %b tkeep %h tdata %h", user, last, keep, data);
+  endfunction
+
+  // Compare one received beat with the expectation
+  function automatic void compare(egress_req_t beat);
+    expect_t item;
+    int unsigned index = beats_seen;
+    beats_seen++;
+    if (beats_seen % 1000 == 0) note("sink", $sformatf("%0d egress beats", beats_seen));
+
+    // Pass over reset marks, and close a range group ended by this beat
+    forever begin
+      while (position < expected.size() && expected[position].kind == ExpectResetMark) position++;
+      if (position < expected.size() && expected[position].kind == ExpectAny &&
+          any_count >= expected[position].min_beats && (beat.tlast || beat.tuser)) begin
+        position++;
+        any_count = 0;
+      end else begin
+        break;
+      end
+    end
+
+    if (position >= expected.size())
+      check_failed("sink", $sformatf(
+                   "beat %0d is past the end of %s, seen %s",
+                   index,
+                   source_path,
+                   describe(
+                       beat.tuser, beat.tlast, beat.tkeep, beat.tdata
+                   )
+                   ));
+    item = expected[position];
+
+    // Count a beat of an 'any' group, whose content is free
+    if (item.kind == ExpectAny) begin
+      if (beat.tlast !== 1'b0)
+        check_failed("sink", $sformatf(
+                     "beat %0d (%s line %0d, any): tlast is %b inside an 'any' group",
+                     index,
+                     source_path,
+                     item.line,
+                     beat.tlast
+                     ));
+      any_beats++;
+      any_count++;
+      if (any_count == item.max_beats) begin
+        position++;
+        any_count = 0;
+      end
+      check_passed();
+      return;
+    end
+
+    // Compare framing, keep and the kept bytes
+    begin
+      bit match = beat.tuser === item.user && beat.tlast === item.last && beat.tkeep === item.keep;
+      for (int b = 0; b < EgressKeepW; b++) begin
+        if (item.keep[b] && beat.tdata[b*8+:8] !== item.data[b*8+:8]) match = 0;
+      end
+      if (!match)
+        check_failed("sink", $sformatf(
+                     "beat %0d (%s line %0d) mismatch\n  expected %s\n  seen     %s",
+                     index,
+                     source_path,
+                     item.line,
+                     describe(
+                         item.user, item.last, item.keep, item.data
+                     ),
+                     describe(
+                         beat.tuser, beat.tlast, beat.tkeep, beat.tdata
+                     )
+                     ));
+    end
+    position++;
+    check_passed();
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      // Drop the expected rest of the interrupted frame when a reset mark says so
+      if (running) begin
+        if (!complete()) resets_in_traffic++;
+        skip_to_reset_mark();
+      end
+      running = 0;
+      axis_rsp_o <= '0;
+    end else begin
+      running = 1;
+      if (axis_req_i.tvalid && axis_rsp_o.tready) begin
+        last_beat_cycle = cycle;
+        if (axis_req_i.tlast) frames++;
+        if (axis_req_i.tuser) error_beats++;
+        if (axis_req_i.tkeep != '1) partial_keeps++;
+        compare(axis_req_i);
+      end else if (axis_req_i.tvalid) begin
+        stalls++;
+      end
+      axis_rsp_o.tready <= !chance(random_state, stall_percent);
+    end
+  end
+
+  // Protocol assertions on the block
+`ifndef SYNTHESIS
+  always @(posedge clk_i) begin
+    if (!rst_ni && axis_req_i.tvalid !== 1'b0)
+      check_failed("sink", $sformatf("m_axis tvalid is %b while rst_ni is low", axis_req_i.tvalid));
+  end
+
+  ValidKnown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(axis_req_i.tvalid))
+  else check_failed("sink", "m_axis tvalid unknown");
+
+  PayloadKnown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axis_req_i.tvalid |-> !$isunknown(
+      {axis_req_i.tkeep, axis_req_i.tlast, axis_req_i.tuser}
+  ))
+  else check_failed("sink", "m_axis tkeep, tlast or tuser unknown");
+
+  HeldUntilReady :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axis_req_i.tvalid && !axis_rsp_o.tready |=> axis_req_i.tvalid && $stable(
+      axis_req_i
+  ))
+  else check_failed("sink", "m_axis beat dropped or changed while tready was low");
+
+  Backpressure :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) axis_req_i.tvalid && !axis_rsp_o.tready);
+
+  ErrorBeat :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      axis_req_i.tvalid && axis_rsp_o.tready && axis_req_i.tuser && axis_req_i.tlast);
+`endif
+
+endmodule

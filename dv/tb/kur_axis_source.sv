@@ -1,0 +1,191 @@
+// AXI4-Stream ingress source model
+
+module kur_axis_source
+  import kur_pkg::*;
+  import kur_tb_pkg::*;
+#(
+    parameter type ingress_req_t = kur_pkg::ingress_req_t,
+    parameter type ingress_rsp_t = kur_pkg::ingress_rsp_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    output ingress_req_t axis_req_o,
+    input ingress_rsp_t axis_rsp_i
+);
+
+  typedef enum {
+    ItemBeat,
+    ItemGap,
+    ItemResetMark
+  } item_kind_e;
+
+  typedef struct {
+    item_kind_e kind;
+    int unsigned cycles;
+    ingress_user_t user;
+    logic last;
+    logic [IngressDataW-1:0] data;
+  } item_t;
+
+  // Beats and settings
+  item_t items[$];
+  int position = 0;
+  bit started = 0;
+  int unsigned gap_percent = 0;
+  int unsigned gap_left = 0;
+  longint unsigned random_state = 1;
+
+  // Tallies for rate checks and cover points
+  int unsigned beats_sent = 0;
+  int unsigned total_beats = 0;
+  bit beat_seen = 0;
+  longint unsigned first_beat_cycle = 0;
+  longint unsigned last_beat_cycle = 0;
+  int unsigned random_idles = 0;
+  int unsigned stalls = 0;
+  int unsigned start_markers = 0;
+  int unsigned resets_in_traffic = 0;
+  int unsigned dropped_beats = 0;
+
+  function automatic void configure(longint unsigned seed, int unsigned percent);
+    random_state = seed_state(seed, 2);
+    gap_percent  = percent > 100 ? 100 : percent;
+  endfunction
+
+  // Load ingress.txt; a missing file means an empty stream
+  function automatic int load(string path);
+    string lines[$];
+    bit found;
+    string word;
+    item_t item;
+    logic [8:0] user;
+    read_lines(path, lines, found);
+    if (!found) return -1;
+    foreach (lines[i]) begin
+      item = '{kind: ItemBeat, cycles: 0, user: '0, last: 1'b0, data: '0};
+      word = first_word(lines[i]);
+      if (word == "gap") begin
+        item.kind = ItemGap;
+        if (word_count(lines[i]) != 2 || $sscanf(lines[i], "gap %d", item.cycles) != 1)
+          check_failed("source", $sformatf("%s: cannot parse '%s'", path, lines[i]));
+      end else if (word == "reset") begin
+        item.kind = ItemResetMark;
+      end else begin
+        if (word_count(
+                lines[i]
+            ) != 3 || word_length(
+                lines[i], 0
+            ) != 3 || word_length(
+                lines[i], 1
+            ) != 1 || word_length(
+                lines[i], 2
+            ) != IngressDataW / 4 || !is_hex_word(
+                lines[i], 2
+            ) || $sscanf(
+                lines[i], "%h %h %h", user, item.last, item.data
+            ) != 3)
+          check_failed("source", $sformatf("%s: cannot parse '%s'", path, lines[i]));
+        item.user = user;
+        total_beats++;
+      end
+      items.push_back(item);
+    end
+    return total_beats;
+  endfunction
+
+  function automatic void start();
+    started = 1;
+  endfunction
+
+  function automatic bit finished();
+    for (int i = position; i < items.size(); i++) begin
+      if (items[i].kind == ItemBeat) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Skip to just past the next reset mark. Without a mark ahead only the
+  // beat on the bus is dropped, because a beat presented before a reset must
+  // never reach the block after it.
+  function automatic void skip_after_reset();
+    for (int i = position; i < items.size(); i++) begin
+      if (items[i].kind == ItemResetMark) begin
+        position = i + 1;
+        return;
+      end
+    end
+    if (axis_req_o.tvalid) begin
+      position++;
+      dropped_beats++;
+    end
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    ingress_req_t request;
+    bit accepted;
+
+    if (!rst_ni) begin
+      // Stop with the block; the next stream_start resumes
+      if (started && !finished()) resets_in_traffic++;
+      if (started) skip_after_reset();
+      started  = 0;
+      gap_left = 0;
+      axis_req_o <= '0;
+    end else begin
+      request  = axis_req_o;
+      accepted = axis_req_o.tvalid && axis_rsp_i.tready;
+
+      // Retire an accepted beat
+      if (accepted) begin
+        if (!beat_seen) first_beat_cycle = cycle;
+        beat_seen = 1;
+        last_beat_cycle = cycle;
+        if (axis_req_o.tuser.start) start_markers++;
+        beats_sent++;
+        position++;
+      end else if (axis_req_o.tvalid) begin
+        stalls++;
+      end
+
+      // Offer the next beat unless one is still waiting
+      if (!axis_req_o.tvalid || accepted) begin
+        request = '0;
+        while (position < items.size() && items[position].kind != ItemBeat) begin
+          if (items[position].kind == ItemGap) gap_left += items[position].cycles;
+          position++;
+        end
+        if (started && position < items.size()) begin
+          if (gap_left > 0) begin
+            gap_left--;
+          end else if (chance(random_state, gap_percent)) begin
+            random_idles++;
+          end else begin
+            request.tvalid = 1'b1;
+            request.tdata  = items[position].data;
+            request.tlast  = items[position].last;
+            request.tuser  = items[position].user;
+          end
+        end
+      end
+
+      axis_req_o <= request;
+    end
+  end
+
+  // Protocol assertions on the block
+`ifndef SYNTHESIS
+  always @(posedge clk_i) begin
+    if (!rst_ni && axis_rsp_i.tready !== 1'b0)
+      check_failed("source", $sformatf("s_axis tready is %b while rst_ni is low", axis_rsp_i.tready
+                   ));
+  end
+
+  ReadyKnown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(axis_rsp_i.tready))
+  else check_failed("source", "s_axis tready unknown");
+
+  Backpressure :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) axis_req_o.tvalid && !axis_rsp_i.tready);
+`endif
+
+endmodule

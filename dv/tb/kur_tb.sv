@@ -1,0 +1,524 @@
+// Top-level testbench
+
+module kur_tb;
+  import kur_pkg::*;
+  import kur_tb_pkg::*;
+
+  localparam int unsigned InitialResetCycles = 10;
+  localparam longint unsigned DefaultTimeoutCycles = 1_000_000;
+
+  typedef struct {
+    string name;
+    real max_cycles_per_vector;
+    int unsigned vectors;
+  } rate_check_t;
+
+  logic clk;
+  logic rst_n;
+  apb_req_t apb_req;
+  apb_rsp_t apb_rsp;
+  axi_req_t axi_req;
+  axi_rsp_t axi_rsp;
+  ingress_req_t ingress_req;
+  ingress_rsp_t ingress_rsp;
+  egress_req_t egress_req;
+  egress_rsp_t egress_rsp;
+  logic irq;
+
+  string folder;
+  longint unsigned timeout_cycles = DefaultTimeoutCycles;
+  rate_check_t rate_checks[$];
+  int unsigned resets = 0;
+  int unsigned irq_edges = 0;
+  logic irq_before;
+
+  // -------------------------------------------------------------------------
+  // Clock, cycle count and watchdog
+  // -------------------------------------------------------------------------
+
+  initial begin
+    clk = 1'b0;
+    forever #1.5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= timeout_cycles)
+      check_failed("watchdog", $sformatf("timeout_cycles (%0d) expired", timeout_cycles));
+  end
+
+  // -------------------------------------------------------------------------
+  // Block and models
+  // -------------------------------------------------------------------------
+
+`ifdef KUR_TB_STUB
+  kur_tb_stub_top dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .s_apb_req_i(apb_req),
+      .s_apb_rsp_o(apb_rsp),
+      .m_axi_req_o(axi_req),
+      .m_axi_rsp_i(axi_rsp),
+      .s_axis_req_i(ingress_req),
+      .s_axis_rsp_o(ingress_rsp),
+      .m_axis_req_o(egress_req),
+      .m_axis_rsp_i(egress_rsp),
+      .irq_o(irq)
+  );
+`else
+  kur_top dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .s_apb_req_i(apb_req),
+      .s_apb_rsp_o(apb_rsp),
+      .m_axi_req_o(axi_req),
+      .m_axi_rsp_i(axi_rsp),
+      .s_axis_req_i(ingress_req),
+      .s_axis_rsp_o(ingress_rsp),
+      .m_axis_req_o(egress_req),
+      .m_axis_rsp_i(egress_rsp),
+      .irq_o(irq)
+  );
+`endif
+
+`ifdef KUR_TB_STUB
+  localparam int unsigned NoWaitAfter = 0;
+`else
+  localparam int unsigned NoWaitAfter = 4;
+`endif
+
+  kur_apb_master #(
+      .NoWaitAfter(NoWaitAfter)
+  ) apb (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .apb_req_o(apb_req),
+      .apb_rsp_i(apb_rsp)
+  );
+
+  kur_axi_mem axi_memory (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .axi_req_i(axi_req),
+      .axi_rsp_o(axi_rsp)
+  );
+
+  kur_axis_source source (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .axis_req_o(ingress_req),
+      .axis_rsp_i(ingress_rsp)
+  );
+
+  kur_axis_sink sink (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .axis_req_i(egress_req),
+      .axis_rsp_o(egress_rsp)
+  );
+
+  // Interrupt checks and edges
+  always @(posedge clk) begin
+    if (!rst_n && irq !== 1'b0)
+      check_failed("tb", $sformatf("irq_o is %b while rst_ni is low", irq));
+    if (rst_n && $isunknown(irq)) check_failed("tb", "irq_o unknown");
+    if (rst_n && irq && !irq_before) irq_edges++;
+    irq_before <= rst_n && irq;
+  end
+
+  // -------------------------------------------------------------------------
+  // Case folder
+  // -------------------------------------------------------------------------
+
+  function automatic string base_name(string path);
+    int stop = path.len() - 1;
+    int first;
+    while (stop > 0 && path[stop] == "/") stop--;
+    first = stop;
+    while (first > 0 && path[first-1] != "/") first--;
+    return path.substr(first, stop);
+  endfunction
+
+  task automatic print_notes();
+    string lines[$];
+    bit found;
+    read_lines(case_path(folder, "notes.txt"), lines, found);
+    if (!found) begin
+      note("tb", "no notes.txt");
+      return;
+    end
+    foreach (lines[i]) $display("  notes: %s", lines[i]);
+  endtask
+
+  task automatic read_config();
+    string lines[$];
+    bit found;
+    string key;
+    longint unsigned seed = 1;
+    longint unsigned seed_override;
+    int unsigned read_min = 1;
+    int unsigned read_max = 1;
+    int unsigned write_min = 1;
+    int unsigned write_max = 1;
+    int unsigned gap_percent = 0;
+    int unsigned stall_percent = 0;
+    int unsigned axi_stall_percent = 0;
+    bit parsed;
+    rate_check_t rate;
+    string path = case_path(folder, "config.txt");
+
+    read_lines(path, lines, found);
+    if (!found) check_failed("tb", $sformatf("%s is missing", path));
+    foreach (lines[i]) begin
+      key = first_word(lines[i]);
+      case (key)
+        "seed": parsed = $sscanf(lines[i], "seed %d", seed) == 1 && word_count(lines[i]) == 2;
+        "rd_latency":
+        parsed = $sscanf(lines[i], "rd_latency %d %d", read_min, read_max) == 2 &&
+            word_count(lines[i]) == 3;
+        "wr_latency":
+        parsed = $sscanf(lines[i], "wr_latency %d %d", write_min, write_max) == 2 &&
+            word_count(lines[i]) == 3;
+        "ingress_gap_pct":
+        parsed = $sscanf(lines[i], "ingress_gap_pct %d", gap_percent) == 1 &&
+            word_count(lines[i]) == 2;
+        "egress_stall_pct":
+        parsed = $sscanf(lines[i], "egress_stall_pct %d", stall_percent) == 1 &&
+            word_count(lines[i]) == 2;
+        "axi_stall_pct":
+        parsed = $sscanf(lines[i], "axi_stall_pct %d", axi_stall_percent) == 1 &&
+            word_count(lines[i]) == 2;
+        "timeout_cycles":
+        parsed = $sscanf(lines[i], "timeout_cycles %d", timeout_cycles) == 1 &&
+            word_count(lines[i]) == 2;
+        "rate_check": begin
+          parsed = $sscanf(lines[i], "rate_check %s %f %d", rate.name, rate.max_cycles_per_vector,
+                           rate.vectors) == 3 && word_count(lines[i]) == 4 && rate.vectors > 0;
+          if (parsed) rate_checks.push_back(rate);
+        end
+        default: parsed = 0;
+      endcase
+      if (!parsed) check_failed("tb", $sformatf("%s: cannot parse '%s'", path, lines[i]));
+    end
+
+    // Take a seed from the command line over the case's own
+    if ($value$plusargs("seed=%d", seed_override)) seed = seed_override;
+    note("tb", $sformatf(
+         "seed %0d, read latency %0d..%0d, write latency %0d..%0d, AXI ready stalls %0d%%, ingress gaps %0d%%, egress stalls %0d%%, timeout %0d cycles",
+         seed,
+         read_min,
+         read_max,
+         write_min,
+         write_max,
+         axi_stall_percent,
+         gap_percent,
+         stall_percent,
+         timeout_cycles
+         ));
+    axi_memory.configure(seed, read_min, read_max, write_min, write_max);
+    axi_memory.set_ready_stalls(axi_stall_percent);
+    source.configure(seed, gap_percent);
+    sink.configure(seed, stall_percent);
+  endtask
+
+  task automatic load_case();
+    int count;
+    count = axi_memory.load_memory(case_path(folder, "memory.txt"));
+    note("tb", count < 0 ? "no memory.txt" : $sformatf("memory.txt: %0d words", count));
+    count = axi_memory.load_errors(case_path(folder, "axi_errors.txt"));
+    note("tb", count < 0 ? "no axi_errors.txt" : $sformatf("axi_errors.txt: %0d ranges", count));
+    count = source.load(case_path(folder, "ingress.txt"));
+    note("tb", count < 0 ? "no ingress.txt" : $sformatf("ingress.txt: %0d beats", count));
+    count = sink.load(case_path(folder, "egress.txt"));
+    note("tb", count < 0 ? "no egress.txt, no egress beat expected" : $sformatf(
+         "egress.txt: %0d beats", count));
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Script commands
+  // -------------------------------------------------------------------------
+
+  function automatic void bad_command(string line);
+    check_failed("script", $sformatf("cannot parse '%s'", line));
+  endfunction
+
+  task automatic command_write(string line);
+    logic [ApbAddrW-1:0] address;
+    logic [ApbDataW-1:0] data;
+    logic error;
+    if (word_count(line) != 3 || $sscanf(line, "write %h %h", address, data) != 2)
+      bad_command(line);
+    apb.write(address, data, error);
+    if (error) check_failed("apb", $sformatf("write %h: pslverr", address));
+    check_passed();
+  endtask
+
+  task automatic command_read(string line);
+    logic [ApbAddrW-1:0] address;
+    logic [ApbDataW-1:0] expected;
+    logic [ApbDataW-1:0] mask;
+    logic [ApbDataW-1:0] data;
+    logic error;
+    if (word_count(line) != 4 || $sscanf(line, "read %h %h %h", address, expected, mask) != 3)
+      bad_command(line);
+    apb.read(address, data, error);
+    if (error) check_failed("apb", $sformatf("read %h: pslverr", address));
+    if ((data & mask) !== expected)
+      check_failed("apb", $sformatf(
+                   "read %h: expected %h under mask %h, seen %h", address, expected, mask, data));
+    check_passed();
+  endtask
+
+  // Accesses that must be refused with pslverr; a refused read returns zero
+  task automatic command_write_slverr(string line);
+    logic [ApbAddrW-1:0] address;
+    logic [ApbDataW-1:0] data;
+    logic error;
+    if (word_count(line) != 3 || $sscanf(line, "write_slverr %h %h", address, data) != 2)
+      bad_command(line);
+    apb.write(address, data, error);
+    if (error !== 1'b1) check_failed("apb", $sformatf("write %h: no pslverr", address));
+    check_passed();
+  endtask
+
+  task automatic command_read_slverr(string line);
+    logic [ApbAddrW-1:0] address;
+    logic [ApbDataW-1:0] data;
+    logic error;
+    if (word_count(line) != 2 || $sscanf(line, "read_slverr %h", address) != 1) bad_command(line);
+    apb.read(address, data, error);
+    if (error !== 1'b1) check_failed("apb", $sformatf("read %h: no pslverr", address));
+    if (data !== '0)
+      check_failed("apb", $sformatf("read %h: refused read returned %h", address, data));
+    check_passed();
+  endtask
+
+  task automatic command_poll(string line);
+    logic [ApbAddrW-1:0] address;
+    logic [ApbDataW-1:0] expected;
+    logic [ApbDataW-1:0] mask;
+    logic [ApbDataW-1:0] data;
+    longint unsigned limit;
+    longint unsigned start;
+    logic error;
+    if (word_count(
+            line
+        ) != 5 || $sscanf(
+            line, "poll %h %h %h %d", address, expected, mask, limit
+        ) != 4)
+      bad_command(line);
+    start = cycle;
+    forever begin
+      apb.read(address, data, error);
+      if (error) check_failed("apb", $sformatf("poll %h: pslverr", address));
+      if ((data & mask) === expected) break;
+      if (cycle - start >= limit)
+        check_failed("apb", $sformatf(
+                     "poll %h: no %h under mask %h within %0d cycles, last seen %h",
+                     address,
+                     expected,
+                     mask,
+                     limit,
+                     data
+                     ));
+    end
+    check_passed();
+  endtask
+
+  task automatic command_wait(string line);
+    int unsigned cycles;
+    if (word_count(line) != 2 || $sscanf(line, "wait %d", cycles) != 1) bad_command(line);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic command_wait_irq(string line);
+    longint unsigned limit;
+    longint unsigned start;
+    if (word_count(line) != 2 || $sscanf(line, "wait_irq %d", limit) != 1) bad_command(line);
+    start = cycle;
+    @(posedge clk);
+    while (irq !== 1'b1) begin
+      if (cycle - start >= limit)
+        check_failed("tb", $sformatf("no interrupt within %0d cycles", limit));
+      @(posedge clk);
+    end
+    check_passed();
+  endtask
+
+  // Assert reset between falling edges, so that the next command can start
+  // an access in the first cycle after the release
+  task automatic command_reset(string line);
+    int unsigned cycles;
+    if (word_count(line) != 2 || $sscanf(line, "reset %d", cycles) != 1 || cycles == 0)
+      bad_command(line);
+    @(negedge clk);
+    rst_n = 1'b0;
+    resets++;
+    repeat (cycles) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic command_drain(string line);
+    longint unsigned limit;
+    longint unsigned start;
+    if (word_count(line) != 2 || $sscanf(line, "drain %d", limit) != 1) bad_command(line);
+    start = cycle;
+    while (!sink.complete()) begin
+      if (cycle - start >= limit)
+        check_failed("sink", $sformatf(
+                     "drain: %0d of %0d beats still missing after %0d cycles",
+                     sink.beats_left(),
+                     sink.total_beats,
+                     limit
+                     ));
+      @(posedge clk);
+    end
+    note("sink", $sformatf("drained, %0d beats", sink.beats_seen));
+    check_passed();
+  endtask
+
+  task automatic command_check_memory();
+    int count;
+    count = axi_memory.check_memory(case_path(folder, "expect_memory.txt"));
+    note("memory", $sformatf("%0d words match", count));
+  endtask
+
+  // Rate over the case: first ingress beat to last egress beat
+  function automatic void check_rates();
+    longint unsigned cycles;
+    real per_vector;
+    foreach (rate_checks[i]) begin
+      if (!source.beat_seen || sink.beats_seen == 0 ||
+          sink.last_beat_cycle < source.first_beat_cycle)
+        check_failed("rate", $sformatf(
+                     "%s: no ingress or egress beat to measure", rate_checks[i].name));
+      cycles = sink.last_beat_cycle - source.first_beat_cycle + 1;
+      per_vector = real'(cycles) / real'(rate_checks[i].vectors);
+      note("rate", $sformatf(
+           "%s: %0d cycles for %0d vectors, %.3f cycles a vector, limit %.3f",
+           rate_checks[i].name,
+           cycles,
+           rate_checks[i].vectors,
+           per_vector,
+           rate_checks[i].max_cycles_per_vector
+           ));
+      if (per_vector > rate_checks[i].max_cycles_per_vector)
+        check_failed("rate", $sformatf(
+                     "%s: %.3f cycles a vector is above %.3f",
+                     rate_checks[i].name,
+                     per_vector,
+                     rate_checks[i].max_cycles_per_vector
+                     ));
+      check_passed();
+    end
+  endfunction
+
+  function automatic void print_cover();
+    $display("cover: apb wait states %0d, pslverr %0d, access in first cycle after reset %0d",
+             apb.wait_states, apb.errors, apb.first_cycle_accesses);
+    $display("cover: axi read bursts %0d, write bursts %0d, peak reads %0d, reads full %0d",
+             axi_memory.read_bursts, axi_memory.write_bursts_done, axi_memory.peak_reads,
+             axi_memory.reads_full);
+    $display("cover: axi reordered bursts %0d, read errors %0d, write errors %0d",
+             axi_memory.reads_reordered, axi_memory.read_errors, axi_memory.write_errors);
+    $display("cover: axi address stalls %0d", axi_memory.address_stalls);
+    $display("cover: axi rready stalls %0d, bready stalls %0d, W before AW %0d",
+             axi_memory.read_stalls, axi_memory.write_response_stalls,
+             axi_memory.write_before_address);
+    $display("cover: ingress beats %0d of %0d, idles %0d, stalls %0d, start markers %0d",
+             source.beats_sent, source.total_beats, source.random_idles, source.stalls,
+             source.start_markers);
+    $display("cover: egress beats %0d, frames %0d, error beats %0d, partial keep %0d, any %0d",
+             sink.beats_seen, sink.frames, sink.error_beats, sink.partial_keeps, sink.any_beats);
+    $display("cover: egress stalls %0d, interrupts %0d, resets %0d", sink.stalls, irq_edges,
+             resets);
+    $display("cover: resets in traffic: axi %0d, ingress %0d, egress %0d",
+             axi_memory.resets_in_traffic, source.resets_in_traffic, sink.resets_in_traffic);
+  endfunction
+
+  task automatic finish_case();
+    // Let the monitors take the last cycle before the tallies are read
+    @(posedge clk);
+    check_rates();
+    if (!source.finished())
+      note("source", $sformatf(
+           "%0d of %0d ingress beats were not taken",
+           source.total_beats - source.beats_sent,
+           source.total_beats
+           ));
+    print_cover();
+    note("tb", $sformatf("case %s done", case_name));
+    print_summary();
+    $finish;
+  endtask
+
+  // Count a run stopped from elsewhere, such as an assertion in the design
+  final begin
+    if (!summary_printed) begin
+      checks_failed++;
+      $display("ERROR: case %s, cycle %0d: the run stopped before the end command", case_name,
+               cycle);
+      print_summary();
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Sequencer
+  // -------------------------------------------------------------------------
+
+  initial begin : sequencer
+    static string lines[$];
+    static bit found;
+    static string command;
+    static string path;
+    static bit ended;
+
+    // Give the asynchronous reset a falling edge before the first clock edge,
+    // because a random initial state may already hold rst_n low
+    ended = 0;
+    rst_n = 1'b1;
+    #1;
+    rst_n = 1'b0;
+    if (!$value$plusargs("case=%s", folder)) check_failed("tb", "no +case=DIR given");
+    case_name = base_name(folder);
+    note("tb", $sformatf("case %s (%s)", case_name, folder));
+    print_notes();
+    read_config();
+    load_case();
+    path = case_path(folder, "script.txt");
+    read_lines(path, lines, found);
+    if (!found) check_failed("tb", $sformatf("%s is missing", path));
+
+    // Bring the block and the models out of reset together
+    repeat (InitialResetCycles) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    foreach (lines[i]) begin
+      command = first_word(lines[i]);
+      note("script", lines[i]);
+      case (command)
+        "write": command_write(lines[i]);
+        "read": command_read(lines[i]);
+        "write_slverr": command_write_slverr(lines[i]);
+        "read_slverr": command_read_slverr(lines[i]);
+        "poll": command_poll(lines[i]);
+        "wait": command_wait(lines[i]);
+        "wait_irq": command_wait_irq(lines[i]);
+        "reset": command_reset(lines[i]);
+        "stream_start": source.start();
+        "drain": command_drain(lines[i]);
+        "check_memory": command_check_memory();
+        "end": begin
+          finish_case();
+          ended = 1;
+        end
+        default: bad_command(lines[i]);
+      endcase
+      if (ended) break;
+    end
+    if (!ended) check_failed("script", "script.txt has no end command");
+  end
+
+endmodule

@@ -1,0 +1,6 @@
+dv/tb/kur_tb_pkg.sv
+dv/tb/kur_apb_master.sv
+dv/tb/kur_axi_mem.sv
+dv/tb/kur_axis_source.sv
+dv/tb/kur_axis_sink.sv
+dv/tb/kur_tb.sv
