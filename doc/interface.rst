@@ -489,12 +489,15 @@ advances ``CPL_HEAD``, and no further job starts meanwhile.
      - reserved
      - zero
 
-Once the record has been written (its B response received), the block sets
-``IRQ_STATUS.DONE``, and ``IRQ_STATUS.FAILED`` too when the code is not OK,
-and counts the job in ``JOBS_DONE`` and ``JOBS_FAILED``. If the write
-receives an error response, the block sets ``IRQ_STATUS.CPL_WR_ERR`` instead
-of ``DONE`` and goes on with the next job. ``CPL_TAIL`` advances in either
-case.
+In the cycle after the record's write response arrives, the block advances
+``CPL_TAIL``, counts the job in ``JOBS_DONE`` (and in ``JOBS_FAILED`` when
+the code is not OK) and sets ``IRQ_STATUS.FAILED`` when the code is not OK.
+It sets ``IRQ_STATUS.DONE`` when the response is OKAY and
+``IRQ_STATUS.CPL_WR_ERR`` instead when it is an error, and goes on with the
+next job in either case.
+
+A job whose descriptor could not be read reports tag 0 and flags 0. The
+``ABORT`` register reads as zero.
 
 Streams
 -------
@@ -528,7 +531,9 @@ start marker. With ``d = (job sequence - marker tag) mod 256``:
   place for the next job.
 
 Within the frame, TLAST on any beat before the job's last beat, or TLAST
-on a beat that is not the last of its vector, is the stream short error.
+on a beat that is not the last of its vector, is the stream short error. A
+vector whose last beat carries the early TLAST is whole and counts in the
+stop position; a vector cut by TLAST or by a start marker does not.
 A start marker on any beat after the first is also the stream short error,
 and that marker is left in place for the next job. A beat of the frame past
 the short point is never used. If the job's last beat arrives without TLAST,
@@ -584,9 +589,10 @@ Errors
 ------
 
 Each error carries a stop position, a vector index. The job keeps the
-smallest stop position reported so far and the code that reported it. On
-equal stop positions the code listed first below wins. Errors whose stop
-position is at or past the kept one are ignored. Vectors at or past the kept
+smallest stop position reported so far and the code that reported it. An
+error whose stop position equals the kept one replaces the kept code only if
+its code is lower, so the result never depends on the order in which errors
+are seen. Errors whose stop position is past the kept one are ignored. Vectors at or past the kept
 stop position are never admitted. Vectors already admitted finish and are
 emitted in order.
 
