@@ -1,0 +1,490 @@
+#!/usr/bin/env python3
+# Case folder generator
+
+import argparse
+import os
+import sys
+import time
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from kurmodel import descriptor as dsc  # noqa: E402
+from kurmodel import registers as reg  # noqa: E402
+from kurmodel.casegen import CPL_BASE, DESC_BASE, CaseBuilder  # noqa: E402
+
+try:
+    import yaml
+except ImportError:
+    yaml = None
+
+ROOT = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
+DEFAULT_CASES = os.path.join(ROOT, "dv", "tests", "cases")
+DEFAULT_OUT = os.path.join(ROOT, "build", "cases")
+
+SECOND_DESC_BASE = DESC_BASE + 0x8000
+SECOND_CPL_BASE = CPL_BASE + 0x8000
+
+
+class CaseError(Exception):
+    pass
+
+
+def load_definition(path):
+    if yaml is None:
+        raise CaseError("PyYAML is needed to read case definitions (Debian package python3-yaml)")
+    with open(path) as handle:
+        definition = yaml.safe_load(handle)
+    definition.setdefault("name", os.path.splitext(os.path.basename(path))[0])
+    return definition
+
+
+def apply_config(builder, definition):
+    config = builder.case.config
+    for key in ("rd_latency", "wr_latency"):
+        if key in definition:
+            config[key] = list(definition[key])
+    for key in ("ingress_gap_pct", "egress_stall_pct", "axi_stall_pct"):
+        if key in definition:
+            config[key] = [definition[key]]
+
+
+def expand_jobs(builder, definition):
+    """Job specs of a definition, with repeats and defaults merged in."""
+    defaults = definition.get("defaults", {})
+    jobs = []
+    for entry in definition.get("jobs", []):
+        spec = dict(defaults)
+        spec.update(entry)
+        for _ in range(spec.pop("repeat", 1)):
+            jobs.append(dict(spec))
+    return jobs
+
+
+def check_expectations(builder, plans):
+    for plan in plans:
+        expected = plan.spec.get("expect_code")
+        if expected is None:
+            continue
+        code = plan.result.completion.code
+        if code != expected:
+            raise CaseError(
+                f"{builder.name}: job seq {plan.result.completion.seq} was meant to end with code {expected} "
+                f"({dsc.CODE_NAMES[expected]}) but the model gives {code} ({dsc.CODE_NAMES[code]})"
+            )
+
+
+def run_batch(builder, definition, start_order="with_enable"):
+    """Submit every planned job at once and check the whole outcome."""
+    c = builder.case
+    plans = list(builder.ring)
+    count = len(plans)
+    size = max(count + 1, 2)
+    builder.write_ring()
+    builder.run_jobs(plans, range(count))
+    check_expectations(builder, plans)
+    timeout = builder.timeout()
+
+    builder.program_rings(size, size)
+    if start_order == "stream_first":
+        c.comment("stream before the jobs start, so stream errors are seen first")
+        c.command("stream_start")
+        c.command("wait", definition.get("stream_lead_cycles", 3000))
+        c.apb_write(reg.DESC_TAIL, count)
+        c.apb_write(reg.CTRL, 1)
+    elif start_order == "stream_late":
+        c.comment("jobs start first, so channel errors are seen before the stream")
+        c.apb_write(reg.DESC_TAIL, count)
+        c.apb_write(reg.CTRL, 1)
+        c.command("wait", definition.get("stream_lead_cycles", 6000))
+        c.command("stream_start")
+    else:
+        c.apb_write(reg.DESC_TAIL, count)
+        c.apb_write(reg.CTRL, 1)
+        c.command("stream_start")
+    abort_points(builder, plans)
+    c.command("drain", timeout)
+    c.apb_poll(reg.CPL_TAIL, count % size, 0xFFFF, timeout)
+    c.apb_poll(reg.JOBS_DONE, builder.model.jobs_done, 0xFFFFFFFF, 1000)
+    c.command("check_memory")
+    c.apb_read(reg.DESC_HEAD, count % size, 0xFFFF)
+    c.apb_read(reg.ACTIVE_SEQ, count - 1)
+    builder.finish_checks()
+    return timeout
+
+
+def abort_points(builder, plans):
+    """Abort each job that asks for it once its first vectors are out."""
+    c = builder.case
+    emitted = 0
+    for plan in plans:
+        completion = plan.result.completion
+        if plan.abort_at is not None:
+            c.comment(f"abort job seq {completion.seq} while it waits for the rest of its frame")
+            c.apb_poll(reg.VECTORS_OUT, emitted + plan.abort_at, 0xFFFFFFFF, builder.timeout())
+            c.apb_poll(reg.ACTIVE_SEQ, completion.seq, 0xFFFFFFFF, builder.timeout())
+            c.apb_poll(reg.STATUS, 1, 1, builder.timeout())
+            c.apb_write(reg.ABORT, reg.ABORT_REQUEST | ((completion.seq + 1) & 0xFFFF))
+            c.apb_write(reg.ABORT, reg.ABORT_REQUEST | (completion.seq & 0xFFFF))
+        if plan.spec.get("abort_after_end"):
+            c.comment(f"abort job seq {completion.seq} after its completion: no effect")
+            c.apb_poll(reg.JOBS_DONE, builder.model_jobs_before(plan) + 1, 0xFFFFFFFF, builder.timeout())
+            c.apb_write(reg.ABORT, reg.ABORT_REQUEST | (completion.seq & 0xFFFF))
+        if plan.spec.get("abort_wait") is not None:
+            c.comment(f"abort job seq {completion.seq} while its vectors are in flight")
+            c.command("wait", plan.spec["abort_wait"])
+            c.apb_write(reg.ABORT, reg.ABORT_REQUEST | (completion.seq & 0xFFFF))
+            break
+        emitted += completion.emitted
+
+
+def finish(builder, timeout):
+    c = builder.case
+    c.config["timeout_cycles"] = [int(timeout * 2 + 100000)]
+    builder.memory_to_case()
+    builder.write_streams()
+    c.command("end")
+
+
+# Recipes
+def recipe_jobs(builder, definition):
+    for spec in expand_jobs(builder, definition):
+        if "abort_after" in spec:
+            spec.setdefault("gap_after_vectors", spec["abort_after"])
+        for index in range(spec.pop("stale_frames_before", 0)):
+            stale = builder.descriptor(spec)
+            vectors = [builder.uplink_vector(stale, np.zeros((stale.antennas, stale.layers)))]
+            stale.vectors = 1
+            builder.stale_frame(len(builder.ring) - 1 - index, stale, vectors)
+        builder.add_job(spec)
+    timeout = run_batch(builder, definition, definition.get("start_order", "with_enable"))
+    if definition.get("wait_irq"):
+        builder.case.command("wait_irq", 1000)
+        builder.case.apb_write(reg.IRQ_STATUS, 0x7)
+        builder.case.apb_read(reg.IRQ_STATUS, 0, 0x7)
+    finish(builder, timeout)
+
+
+def random_spec(rng, ranges):
+    layers = int(rng.integers(ranges.get("layers", [1, 8])[0], ranges.get("layers", [1, 8])[1] + 1))
+    antennas = int(rng.choice(ranges.get("antennas", [8, 12, 16, 20, 24, 32])))
+    mods = [str(m) for m in rng.choice(ranges.get("mods", ["qpsk", "16qam", "64qam", "256qam"]), layers)]
+    vectors = int(rng.integers(ranges.get("vectors", [1, 40])[0], ranges.get("vectors", [1, 40])[1] + 1))
+    group = int(rng.integers(1, vectors + 1)) if rng.random() < 0.7 else int(rng.integers(1, 8))
+    budget = layers + int(rng.integers(0, ranges.get("budget_extra", 40)))
+    spec = {
+        "dir": "ul",
+        "layers": layers,
+        "antennas": antennas,
+        "mods": mods,
+        "tuple": int(rng.integers(1, 17)),
+        "vectors": vectors,
+        "group": group,
+        "snr_db": float(rng.uniform(*ranges.get("snr_db", [4.0, 24.0]))),
+        "n0": float(rng.choice([25.0, 100.0, 400.0, 1600.0])),
+        "llr_scale": float(rng.choice([0.5, 1.0, 2.0, 4.0, 8.0])),
+        "llr_clip": int(rng.integers(1, 128)),
+        "base_budget": budget,
+        "credit_limit": int(rng.choice([0, 0, 4, 16, 200])),
+        "rho_rel": float(rng.choice([0.0, 0.0, 0.01, 0.1])),
+    }
+    if rng.random() < 0.15:
+        spec["stride"] = 0
+    return spec
+
+
+def recipe_random_uplink(builder, definition):
+    rng = np.random.default_rng(builder.seed + 1)
+    ranges = definition.get("ranges", {})
+    for _ in range(definition.get("count", 8)):
+        builder.add_job(random_spec(rng, ranges))
+    for spec in definition.get("jobs", []):
+        builder.add_job(spec)
+    timeout = run_batch(builder, definition)
+    finish(builder, timeout)
+
+
+def recipe_registers(builder, definition):
+    c = builder.case
+    c.comment("identifier in the first access after reset")
+    c.apb_read(reg.ID, 0x4B55524D)
+    c.comment("reset values")
+    for register in reg.REGISTERS:
+        if register.access != "WO":
+            c.apb_read(register.offset, register.reset)
+
+    c.comment("unmapped addresses")
+    for address in (0x018, 0x01C, 0x028, 0x054, 0x074, 0x094, 0x0FC, 0x100, 0x400, 0xFFC):
+        c.apb_read_refused(address)
+        c.apb_write_refused(address, 0xFFFFFFFF)
+
+    c.comment("read-only registers ignore writes")
+    for register in reg.REGISTERS:
+        if register.access == "RO":
+            c.apb_write_refused(register.offset, 0xA5A5A5A5)
+            c.apb_read(register.offset, register.reset)
+
+    c.comment("writable fields")
+    for offset, value in (
+        (reg.IRQ_ENABLE, 0xFFFFFFFF),
+        (reg.DESC_BASE_LO, 0xFFFFFFFF),
+        (reg.DESC_BASE_HI, 0xFFFFFFFF),
+        (reg.CPL_BASE_LO, 0xFFFFFFFF),
+        (reg.CPL_BASE_HI, 0xFFFFFFFF),
+        (reg.DESC_SIZE, 0xFFFF0005),
+        (reg.CPL_SIZE, 0xFFFF0006),
+    ):
+        c.apb_write(offset, value)
+        c.apb_read(offset, value & reg.BY_OFFSET[offset].writable)
+    for offset in (reg.IRQ_ENABLE, reg.DESC_BASE_LO, reg.DESC_BASE_HI, reg.CPL_BASE_LO, reg.CPL_BASE_HI):
+        c.apb_write(offset, 0)
+        c.apb_read(offset, 0)
+
+    c.comment("ring indices must lie inside the ring")
+    c.apb_write_refused(reg.DESC_TAIL, 5)
+    c.apb_read(reg.DESC_TAIL, 0)
+    c.apb_write(reg.DESC_TAIL, 4)
+    c.apb_read(reg.DESC_TAIL, 4)
+    c.apb_write_refused(reg.CPL_HEAD, 6)
+    c.apb_write(reg.CPL_HEAD, 5)
+    c.apb_read(reg.CPL_HEAD, 5)
+
+    c.comment("a ring size write clears the ring indices")
+    c.apb_write(reg.DESC_SIZE, 3)
+    c.apb_read(reg.DESC_TAIL, 0)
+    c.apb_read(reg.DESC_HEAD, 0)
+    c.apb_write(reg.CPL_SIZE, 3)
+    c.apb_read(reg.CPL_HEAD, 0)
+    c.apb_read(reg.CPL_TAIL, 0)
+
+    c.comment("ring configuration is refused while enabled")
+    c.apb_write(reg.DESC_SIZE, 1)
+    c.apb_write(reg.CTRL, 0xFFFFFFFF)
+    c.apb_read(reg.CTRL, 1)
+    for offset in sorted(reg.RING_CONFIG):
+        c.apb_write_refused(offset, 0x40)
+    c.apb_read(reg.DESC_SIZE, 1)
+    c.apb_read(reg.DESC_BASE_LO, 0)
+    c.command("wait", 200)
+    c.apb_read(reg.STATUS, 0)
+    c.apb_read(reg.DESC_HEAD, 0)
+    c.apb_write(reg.CTRL, 0)
+    c.apb_read(reg.CTRL, 0)
+
+    c.comment("abort with no job active has no effect")
+    c.apb_write(reg.ABORT, reg.ABORT_REQUEST)
+    c.apb_read(reg.STATUS, 0)
+
+    # Two malformed jobs set DONE and FAILED, then a ring size write restarts
+    # the sequence numbers.
+    for tag in (0x1111, 0x2222):
+        builder.add_job({"dir": "ul", "layers": 0, "tag": tag, "antennas": 8, "vectors": 1})
+    builder.write_ring()
+    first, second_plan = builder.ring
+    builder.run_jobs([first], [0])
+    builder.model.seq = 0
+    builder.run_jobs([second_plan], [1])
+    builder.program_rings(4, 4, irq_enable=0)
+    c.apb_write(reg.DESC_TAIL, 1)
+    c.apb_write(reg.CTRL, 1)
+    c.apb_poll(reg.CPL_TAIL, 1, 0xFFFF, 20000)
+    c.apb_poll(reg.IRQ_STATUS, reg.IRQ_DONE | reg.IRQ_FAILED, 0x7, 100)
+    c.comment("interrupt follows IRQ_STATUS and IRQ_ENABLE")
+    c.apb_write(reg.IRQ_ENABLE, reg.IRQ_FAILED)
+    c.command("wait_irq", 100)
+    c.apb_write(reg.IRQ_STATUS, reg.IRQ_FAILED)
+    c.apb_read(reg.IRQ_STATUS, reg.IRQ_DONE, 0x7)
+    c.apb_write(reg.IRQ_STATUS, reg.IRQ_DONE)
+    c.apb_read(reg.IRQ_STATUS, 0, 0x7)
+    c.apb_read(reg.JOBS_DONE, 1)
+    c.apb_read(reg.JOBS_FAILED, 1)
+    c.apb_read(reg.ACTIVE_SEQ, 0)
+    c.apb_write(reg.CTRL, 0)
+
+    c.comment("second job after a ring size write gets sequence number 0 again")
+    c.apb_write(reg.DESC_BASE_LO, (DESC_BASE + 64) & 0xFFFFFFFF)
+    c.apb_write(reg.DESC_SIZE, 4)
+    c.apb_write(reg.DESC_TAIL, 1)
+    c.apb_write(reg.CTRL, 1)
+    c.apb_poll(reg.CPL_TAIL, 2, 0xFFFF, 20000)
+    c.command("drain", 20000)
+    c.command("check_memory")
+    c.apb_read(reg.JOBS_DONE, 2)
+    c.apb_read(reg.ACTIVE_SEQ, 0)
+    c.note("Register reset values, read-only and unmapped refusals, writable field masks, ring index range "
+           "checks, ring configuration locked while enabled, W1C interrupt status with the interrupt line, and "
+           "the sequence restart after a DESC_SIZE write (two malformed one-beat jobs).")
+    finish(builder, 20000)
+
+
+def recipe_reset(builder, definition):
+    """A reset in mid-traffic, then jobs checked bit-exact."""
+    c = builder.case
+    mid_job = definition.get("mid_job", False)
+    pre = definition.get("before_reset", {"dir": "ul", "layers": 2, "antennas": 32, "vectors": 8})
+    plan = builder.add_job(dict(pre))
+    if not mid_job:
+        # Keep only the first beat of the frame before the reset; the rest is the stale tail
+        head = [item for item in builder.ingress if item[0] == "beat"]
+        builder.ingress = [head[0], ("gap", 100000)]
+        stale_tail = [item[1] for item in head[1:]]
+    builder.write_ring()
+    builder.program_rings(2, 2)
+    c.apb_write(reg.DESC_TAIL, 1)
+    c.apb_write(reg.CTRL, 1)
+    c.command("stream_start")
+    if mid_job:
+        c.egress_any(0, plan.descriptor.vectors * 4)
+    c.command("wait", definition.get("reset_after", 300))
+    c.egress_reset_mark()
+    c.command("reset", definition.get("reset_cycles", 4))
+    c.comment("access in the first cycle after reset")
+    c.apb_read(reg.ID, 0x4B55524D)
+    for register in reg.REGISTERS:
+        if register.access in ("RO", "RW", "RW1C") and register.offset not in (reg.ID, reg.VERSION):
+            c.apb_read(register.offset, register.reset)
+
+    builder.ingress_reset_mark()
+    if not mid_job:
+        builder.push_beats(stale_tail)
+    first_ring_cpl = builder.cpl_base
+    builder.model.reset()
+    builder.ring = []
+    builder.ring_base = SECOND_DESC_BASE
+    builder.cpl_base = SECOND_CPL_BASE
+    builder.cpl_slot = 0
+    builder.cursor = 0
+    for spec in expand_jobs(builder, definition):
+        builder.add_job(spec)
+    c.expect_word(first_ring_cpl, 0, (1 << 256) - 1)
+    timeout = run_batch(builder, definition)
+    c.note(
+        "A reset while the block holds traffic: "
+        + ("a long job is emitting LLRs and reading channels." if mid_job else
+           "a job has taken the first beat of its frame and is fetching channels; the rest of that frame "
+           "arrives after the reset as a stale tail that the next job must drop.")
+        + " Every register must read its reset value from the first cycle after reset, no completion of the "
+        "interrupted job may appear, and the jobs after the reset are checked bit-exact."
+    )
+    finish(builder, timeout)
+
+
+def recipe_cpl_write_error(builder, definition):
+    c = builder.case
+    jobs = expand_jobs(builder, definition)
+    for spec in jobs:
+        builder.add_job(spec)
+    index = definition.get("failing_record", 1)
+    low = CPL_BASE + 32 * index
+    builder.memory.add_error("W", low, low + 31, 2)
+    plans = list(builder.ring)
+    builder.write_ring()
+    builder.run_jobs(plans, range(len(plans)))
+    # The refused record leaves memory unchanged, so it is not compared.
+    c.expect_memory = [entry for entry in c.expect_memory if entry[0] != low]
+    size = len(plans) + 1
+    builder.program_rings(size, size)
+    c.apb_write(reg.DESC_TAIL, len(plans))
+    c.apb_write(reg.CTRL, 1)
+    c.command("stream_start")
+    timeout = builder.timeout()
+    c.command("drain", timeout)
+    c.apb_poll(reg.CPL_TAIL, len(plans) % size, 0xFFFF, timeout)
+    c.command("check_memory")
+    c.apb_read(reg.IRQ_STATUS, reg.IRQ_CPL_WR_ERR | reg.IRQ_DONE, reg.IRQ_CPL_WR_ERR | reg.IRQ_DONE)
+    c.apb_read(reg.VECTORS_OUT, builder.model.vectors_out)
+    c.apb_read(reg.NODES, builder.model.nodes)
+    c.note(f"The completion write of job seq {index} gets SLVERR: CPL_WR_ERR must be set, CPL_TAIL must still "
+           "advance and the other jobs must complete bit-exact. JOBS_DONE is not compared (see the open question "
+           "on whether a refused record counts).")
+    finish(builder, timeout)
+
+
+def recipe_rate(builder, definition):
+    c = builder.case
+    c.config["ingress_gap_pct"] = [0]
+    c.config["egress_stall_pct"] = [0]
+    for spec in expand_jobs(builder, definition):
+        builder.add_job(spec)
+    timeout = run_batch(builder, definition)
+    vectors = sum(plan.descriptor.vectors for plan in builder.ring)
+    c.rate_checks.append((definition["rate_name"], definition["max_cycles_per_vector"], vectors))
+    reached = sum(plan.result.caps_reached for plan in builder.ring)
+    traces = builder.take_traces()
+    text = (f"Rate run: {vectors} vectors, at most {definition['max_cycles_per_vector']} cycles a vector from the "
+            f"first ingress beat to the last egress beat.")
+    if traces:
+        caps = [trace.cap for trace in traces]
+        nodes = [trace.record.nodes for trace in traces]
+        text += (f" {reached} of {vectors} vectors ({100.0 * reached / vectors:.1f}%) reach their cap; caps range "
+                 f"{min(caps)} to {max(caps)}, mean {np.mean(caps):.2f}; {np.mean(nodes):.2f} nodes a vector.")
+    c.note(text)
+    finish(builder, timeout)
+
+
+RECIPES = {
+    "jobs": recipe_jobs,
+    "random_uplink": recipe_random_uplink,
+    "registers": recipe_registers,
+    "reset": recipe_reset,
+    "cpl_write_error": recipe_cpl_write_error,
+    "rate": recipe_rate,
+}
+
+
+def summarize_traces(builder):
+    traces = builder.take_traces()
+    if not traces:
+        return
+    missing = sum(sum(1 for flag in t.record.has_counter if not flag) for t in traces)
+    bits = sum(len(t.record.has_counter) for t in traces)
+    capped = sum(int(t.record.capped) for t in traces)
+    builder.case.note(
+        f"{len(traces)} detected vectors: {capped} ended at their cap, {missing} of {bits} bits had no "
+        f"counter-hypothesis and go out at the clip value."
+    )
+
+
+def generate(path, out_root):
+    definition = load_definition(path)
+    name = definition["name"]
+    builder = CaseBuilder(name, definition.get("seed", 1), definition.get("notes", ""))
+    apply_config(builder, definition)
+    recipe = RECIPES[definition.get("recipe", "jobs")]
+    started = time.time()
+    recipe(builder, definition)
+    summarize_traces(builder)
+    folder = builder.case.write(out_root)
+    print(f"{name}: {len(builder.case.egress)} egress lines, {len(builder.case.ingress)} ingress lines, "
+          f"{time.time() - started:.1f} s -> {folder}", flush=True)
+    return folder
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write case folders from case definitions")
+    parser.add_argument("definitions", nargs="*", help="case definition files (default: every file in dv/tests/cases)")
+    parser.add_argument("--out", default=DEFAULT_OUT)
+    parser.add_argument("--skip-long", action="store_true", help="leave out definitions marked long")
+    args = parser.parse_args()
+    paths = args.definitions or sorted(
+        os.path.join(DEFAULT_CASES, f) for f in os.listdir(DEFAULT_CASES) if f.endswith((".yaml", ".yml"))
+    )
+    failed = 0
+    skipped = 0
+    for path in paths:
+        if args.skip_long and load_definition(path).get("long"):
+            print(f"{os.path.basename(path)}: long, left out")
+            skipped += 1
+            continue
+        try:
+            generate(path, args.out)
+        except (CaseError, ValueError, KeyError) as error:
+            failed += 1
+            print(f"ERROR {path}: {error}", flush=True)
+    print(f"{len(paths) - failed - skipped} cases written, {failed} failed, {skipped} long ones left out")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

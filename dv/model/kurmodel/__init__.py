@@ -1,0 +1,1 @@
+# kuressaare-mimo reference model

@@ -1,0 +1,387 @@
+# Top-level case builder
+
+import numpy as np
+
+from . import descriptor as dsc
+from . import floatref, pam, registers as reg, stream
+from .casefile import Case
+from .datapath import Datapath
+from .system import MemoryImage, Subsystem
+
+MOD_NAMES = {"qpsk": dsc.QPSK, "16qam": dsc.QAM16, "64qam": dsc.QAM64, "256qam": dsc.QAM256}
+
+DESC_BASE = 0x0001_0000
+CPL_BASE = 0x0004_0000
+CHANNEL_BASE = 0x0010_0000
+
+BASE_TIMEOUT = 200_000
+
+
+def parse_mods(value, layers):
+    if isinstance(value, str):
+        value = [value]
+    mods = [MOD_NAMES[str(name).lower()] if not isinstance(name, int) else name for name in value]
+    while len(mods) < layers:
+        mods.append(mods[-1])
+    return mods[:layers] + [dsc.QPSK] * (8 - min(layers, 8))
+
+
+class JobPlan:
+    """One job of a case before the model runs it."""
+
+    def __init__(self, spec, descriptor, channels, vectors):
+        self.spec = spec
+        self.descriptor = descriptor
+        self.channels = channels
+        self.vectors = vectors
+        self.abort_at = spec.get("abort_after")
+        self.result = None
+
+
+class CaseBuilder:
+    def __init__(self, name, seed, notes=""):
+        self.name = name
+        self.seed = seed
+        self.rng = np.random.default_rng(seed)
+        self.case = Case(name, seed)
+        self.memory = MemoryImage()
+        self.datapath = Datapath(keep_traces=True)
+        self.model = Subsystem(self.memory, self.datapath)
+        self.channel_pointer = CHANNEL_BASE
+        self.ring_base = DESC_BASE
+        self.cpl_base = CPL_BASE
+        self.ring = []
+        self.ingress = []
+        self.model_beats = []
+        self.cursor = 0
+        self.cpl_slot = 0
+        self.counts_known = True
+        if notes:
+            self.case.note(notes.strip())
+
+    # Stimulus
+    def channel_matrix(self, desc, spec, index):
+        layers = desc.layers
+        antennas = desc.antennas
+        kind = spec.get("channel", "gaussian")
+        if desc.uplink:
+            n0 = desc.n0 / 256
+            power = n0 * 10 ** (spec.get("snr_db", 12.0) / 10)
+            steps = spec.get("amplitude_steps", [1.0])
+            amplitude = np.sqrt(power / 2) * steps[index % len(steps)]
+            h = (self.rng.standard_normal((antennas, layers)) + 1j * self.rng.standard_normal((antennas, layers))) * amplitude
+        else:
+            condition = spec.get("condition", 1.0 + 9.0 * self.rng.random())
+            h = floatref.channel_with_condition(self.rng, antennas, layers, condition) * spec.get("dl_channel_amplitude", 0.25) * 2**15 / np.sqrt(antennas)
+        if kind == "identical" or index in spec.get("pivot_channels", []):
+            first, second = spec.get("identical_columns", [0, 1])
+            h[:, second] = h[:, first]
+        h = np.round(h)
+        h = np.clip(h.real, -32768, 32767) + 1j * np.clip(h.imag, -32768, 32767)
+        return h
+
+    def write_channel(self, address, desc, h):
+        data = bytearray()
+        for a in range(desc.antennas):
+            for l in range(8):
+                if l < desc.layers:
+                    value = h[a][l]
+                else:
+                    value = complex(*self.rng.integers(-32768, 32768, 2))
+                data += stream.sample_word(value).to_bytes(4, "little")
+        self.memory.write_bytes(address, data)
+
+    def uplink_vector(self, desc, h):
+        mods = desc.layer_mods()
+        symbols = []
+        for mod in mods:
+            size = pam.pam_size(mod)
+            index_i, index_q = self.rng.integers(0, size, 2)
+            symbols.append(complex(pam.level_value(index_i, size), pam.level_value(index_q, size)) * pam.unit_energy_scale(mod))
+        n0 = desc.n0 / 256
+        noise = (self.rng.standard_normal(desc.antennas) + 1j * self.rng.standard_normal(desc.antennas)) * np.sqrt(n0 / 2)
+        y = np.round(h @ np.array(symbols) + noise)
+        y = np.clip(y.real, -32768, 32767) + 1j * np.clip(y.imag, -32768, 32767)
+        padding = stream.beats_per_vector(desc) * stream.INGRESS_LANES - desc.antennas
+        junk = self.rng.integers(-32768, 32768, (padding, 2))
+        return list(y) + [complex(re, im) for re, im in junk]
+
+    def downlink_vector(self, desc, spec):
+        amplitude = spec.get("dl_symbol_amplitude", 0.5) * 2**15
+        values = []
+        for k in range(16):
+            if k < desc.layers:
+                size = 4
+                index_i, index_q = self.rng.integers(0, size, 2)
+                x = complex(pam.level_value(index_i, size), pam.level_value(index_q, size)) / np.sqrt(10)
+                values.append(complex(round(x.real * amplitude), round(x.imag * amplitude)))
+            else:
+                values.append(complex(*self.rng.integers(-32768, 32768, 2)))
+        return values
+
+    def descriptor(self, spec):
+        layers = spec.get("layers", 2)
+        uplink = spec.get("dir", "ul") == "ul"
+        desc = dsc.Descriptor(
+            tag=spec.get("tag", int(self.rng.integers(0, 65536))),
+            direction=dsc.UPLINK if uplink else dsc.DOWNLINK,
+            layers=layers,
+            antennas=spec.get("antennas", 8),
+            tuple_size=spec.get("tuple", 4) if uplink else spec.get("tuple", 0),
+            mods=parse_mods(spec.get("mods", "qpsk"), layers) if uplink else [dsc.QPSK] * 8,
+            vectors=spec.get("vectors", 4),
+            group=spec.get("group", spec.get("vectors", 4)),
+            n0=int(round(spec.get("n0", 400.0) * 256)) if uplink else spec.get("n0_raw", 0),
+            llr_scale=int(round(spec.get("llr_scale", 2.0) * 256)) if uplink else 0,
+            llr_clip=spec.get("llr_clip", 127) if uplink else 0,
+            base_budget=spec.get("base_budget", max(layers, 16)) if uplink else 0,
+            credit_limit=spec.get("credit_limit", 0) if uplink else 0,
+            beta=0,
+            pivot_threshold=spec.get("pivot_threshold", 0),
+        )
+        return desc
+
+    def add_job(self, spec):
+        """Plan one job: descriptor in the ring, channels in memory, frame on the stream."""
+        desc = self.descriptor(spec)
+        seq_guess = len(self.ring)
+        channels = []
+        vectors = []
+        legal = not dsc.malformed_reasons(desc)
+        if legal:
+            count = desc.channels()
+            stride = spec.get("stride", 32 * desc.antennas + 32 * int(self.rng.integers(0, 4)))
+            desc.chan_base = self.channel_pointer
+            desc.chan_stride = stride
+            stored = 1 if stride == 0 else count
+            for index in range(count):
+                h = self.channel_matrix(desc, spec, index)
+                if index < stored:
+                    self.write_channel(desc.chan_base + index * stride, desc, h)
+                    channels.append(h)
+                else:
+                    channels.append(channels[0])
+            self.channel_pointer += ((max(stride, 32 * desc.antennas) * stored + 4095) // 4096 + 1) * 4096
+
+            # Regularization and precoder scale from the stored channels
+            energy = np.mean([np.mean(np.sum(np.abs(h) ** 2, axis=0)) for h in channels[:stored]])
+            if "rho_rel" in spec:
+                desc.rho = int(round(spec["rho_rel"] * energy * 256))
+            else:
+                desc.rho = int(round(spec.get("rho", 0.0) * 256))
+            if not desc.uplink:
+                desc.beta = spec.get("beta_raw", 0) or self.auto_beta(desc, spec, channels[:stored])
+
+            for v in range(desc.vectors):
+                h = channels[v // desc.group]
+                if desc.uplink:
+                    vectors.append(self.uplink_vector(desc, h))
+                else:
+                    vectors.append(self.downlink_vector(desc, spec))
+
+        for name, value in spec.get("fields", {}).items():
+            if name == "reserved_30":
+                value = bytes([value] * 16) if isinstance(value, int) else bytes(value)
+            setattr(desc, name, value)
+        plan = JobPlan(spec, desc, channels, vectors)
+        if legal and "chan_error" in spec:
+            index = spec["chan_error"]
+            low = desc.chan_base + index * desc.chan_stride + 32 * int(self.rng.integers(0, desc.antennas))
+            self.memory.add_error("R", low, low + 31, spec.get("resp", 2))
+        if spec.get("desc_error"):
+            low = self.ring_base + 64 * len(self.ring) + 32 * int(self.rng.integers(0, 2))
+            self.memory.add_error("R", low, low + 31, spec.get("resp", 2))
+        self.ring.append(plan)
+        self.place_frame(plan, seq_guess)
+        return plan
+
+    def auto_beta(self, desc, spec, channels):
+        """beta (Q2.14) that puts the float output peak at a set fraction of full scale."""
+        peak = 0.0
+        amplitude = spec.get("dl_symbol_amplitude", 0.5) * 2**15
+        probe = (self.rng.choice([-3, -1, 1, 3], (16, desc.layers)) + 1j * self.rng.choice([-3, -1, 1, 3], (16, desc.layers))) / np.sqrt(10) * amplitude
+        for h in channels:
+            try:
+                x = floatref.rzf_precoder(h, probe, desc.rho / 256, 1.0) * 2**15
+            except np.linalg.LinAlgError:
+                continue
+            peak = max(peak, np.abs(x.real).max(), np.abs(x.imag).max())
+        if peak == 0.0:
+            return 1 << 12
+        target = spec.get("dl_peak", 0.6) * 2**15
+        return int(min((1 << 16) - 1, max(1, target / peak * 2**14)))
+
+    def place_frame(self, plan, seq):
+        spec = plan.spec
+        frame_spec = spec.get("frame", {})
+        fault = frame_spec.get("fault")
+        desc = plan.descriptor
+        if fault == "missing":
+            return
+        if not plan.vectors:
+            # A job that never takes its frame still owns one; the next job drops it
+            beat = stream.Beat(lanes=[int(x) for x in self.rng.integers(0, 2**32, 16)], last=True, start=True, tag=seq & 0xFF)
+            self.push_beats([beat])
+            return
+        seq_tag = frame_spec.get("tag_offset", 0) + seq
+        beats = stream.build_frame(desc, seq_tag, plan.vectors, fault, frame_spec.get("position", 0))
+        gap_after = spec.get("gap_after_vectors")
+        if gap_after is not None:
+            split = gap_after * stream.beats_per_vector(desc)
+            self.push_beats(beats[:split])
+            self.ingress.append(("gap", spec.get("gap_cycles", 40000)))
+            self.push_beats(beats[split:])
+        else:
+            self.push_beats(beats)
+
+    def push_beats(self, beats):
+        for beat in beats:
+            self.ingress.append(("beat", beat))
+            self.model_beats.append(beat)
+
+    def stale_frame(self, seq_tag, desc, vectors):
+        """Frame of an earlier job that the next job must drop."""
+        beats = stream.build_frame(desc, seq_tag, vectors)
+        self.push_beats(beats)
+
+    def ingress_gap(self, cycles):
+        self.ingress.append(("gap", cycles))
+
+    def ingress_reset_mark(self):
+        """Beats before this mark never reach the model after a reset."""
+        self.ingress.append(("reset",))
+        self.model_beats = []
+
+    # Model
+    def run_jobs(self, plans, ring_indices):
+        """Run planned jobs through the model and collect expectations."""
+        for plan, index in zip(plans, ring_indices):
+            address = self.ring_base + 64 * index
+            result, self.cursor = self.model.run_job(address, self.model_beats, self.cursor, plan.abort_at)
+            plan.result = result
+            completion = result.completion
+            if plan.spec.get("abort_wait") is not None:
+                self.timed_abort(plan)
+                continue
+            record = completion.pack()
+            mask = completion.mask()
+            self.case.expect_word(
+                self.cpl_base + 32 * self.cpl_slot,
+                int.from_bytes(record, "little"),
+                int.from_bytes(mask, "little"),
+            )
+            self.cpl_slot += 1
+            for data, keep, last, user in result.egress:
+                self.case.egress_beat(data, last, user, keep)
+            self.describe_job(plan)
+
+    def model_jobs_before(self, plan):
+        """Completion records written before this job's, since the last reset."""
+        return self.ring.index(plan)
+
+    def timed_abort(self, plan):
+        """Expectations of a job aborted at a time the case does not control.
+
+        Its vector count, node count and LLRs depend on timing, so its beats
+        are free up to the error beat and its record is compared under mask.
+        """
+        desc = plan.descriptor
+        completion = plan.result.completion
+        if completion.code != dsc.CODE_OK:
+            raise ValueError("a timed abort needs a job that would otherwise complete")
+        per_vector = len(stream.llr_beats(bytes(desc.bits_per_vector()))) if desc.uplink else -(-desc.antennas // 8)
+        self.case.egress_any(0, per_vector * desc.vectors)
+        self.case.egress_beat(bytes(32), 1, 1, 0xFFFFFFFF)
+        aborted = dsc.Completion(completion.seq, completion.tag, dsc.CODE_ABORTED, desc.direction)
+        mask = bytearray(b"\xff" * dsc.RECORD_BYTES)
+        mask[0x0C:0x18] = bytes(12)
+        self.case.expect_word(
+            self.cpl_base + 32 * self.cpl_slot,
+            int.from_bytes(aborted.pack(), "little"),
+            int.from_bytes(bytes(mask), "little"),
+        )
+        self.cpl_slot += 1
+        self.model.jobs_failed += 1
+        self.model.irq_status |= 2
+        self.counts_known = False
+        plan.result.completion = aborted
+        self.case.note(
+            f"job seq {completion.seq}: aborted {plan.spec['abort_wait']} cycles after the stream starts, "
+            f"before its {desc.vectors} vectors can all leave; emitted, nodes and LLRs depend on timing and are "
+            "not compared, the code and the error beat are"
+        )
+
+    def describe_job(self, plan):
+        desc = plan.descriptor
+        result = plan.result
+        completion = result.completion
+        if desc.uplink:
+            mods = "/".join({0: "qpsk", 1: "16qam", 2: "64qam", 3: "256qam"}[m] for m in desc.layer_mods()) if 1 <= desc.layers <= 8 else "-"
+            shape = f"UL N={desc.layers} A={desc.antennas} {mods} T={desc.tuple_size} budget={desc.base_budget} credit={desc.credit_limit}"
+        else:
+            shape = f"DL N={desc.layers} A={desc.antennas} beta={desc.beta / 2**14:.4f}"
+        line = (
+            f"job seq {completion.seq}: {shape} vectors={desc.vectors} G={desc.group} "
+            f"rho={desc.rho / 256:.1f} -> {completion.describe()}"
+        )
+        if result.vectors_run and desc.uplink:
+            line += f", {result.caps_reached} of {result.vectors_run} vectors reached their cap"
+        exponents = result.exponents
+        if exponents:
+            shown = " ".join(str(e) for e in exponents[:12])
+            line += f", block exponents {shown}" + (f" and {len(exponents) - 12} more" if len(exponents) > 12 else "")
+        self.case.note(line)
+
+    def take_traces(self):
+        traces = self.datapath.traces
+        self.datapath.traces = []
+        return traces
+
+    # Script
+    def program_rings(self, desc_size, cpl_size, irq_enable=reg.IRQ_DONE | reg.IRQ_FAILED | reg.IRQ_CPL_WR_ERR):
+        c = self.case
+        c.comment("ring setup")
+        c.apb_write(reg.DESC_BASE_LO, self.ring_base & 0xFFFFFFFF)
+        c.apb_write(reg.DESC_BASE_HI, self.ring_base >> 32)
+        c.apb_write(reg.DESC_SIZE, desc_size)
+        c.apb_write(reg.CPL_BASE_LO, self.cpl_base & 0xFFFFFFFF)
+        c.apb_write(reg.CPL_BASE_HI, self.cpl_base >> 32)
+        c.apb_write(reg.CPL_SIZE, cpl_size)
+        c.apb_write(reg.IRQ_ENABLE, irq_enable)
+
+    def write_ring(self):
+        for index, plan in enumerate(self.ring):
+            self.memory.write_bytes(self.ring_base + 64 * index, plan.descriptor.pack())
+
+    def timeout(self):
+        nodes = sum(len(plan.vectors) for plan in self.ring) * 64
+        return BASE_TIMEOUT + 40 * nodes
+
+    def finish_checks(self, jobs_done=None):
+        c = self.case
+        m = self.model
+        c.comment("counters")
+        c.apb_read(reg.JOBS_DONE, m.jobs_done if jobs_done is None else jobs_done)
+        c.apb_read(reg.JOBS_FAILED, m.jobs_failed)
+        if self.counts_known:
+            c.apb_read(reg.VECTORS_OUT, m.vectors_out)
+            c.apb_read(reg.NODES, m.nodes)
+        c.apb_read(reg.SATURATED, m.saturated)
+        c.apb_read(reg.STATUS, 0, 0x7)
+        c.apb_poll(reg.IRQ_STATUS, m.irq_status, 0x7, 100)
+
+    def memory_to_case(self):
+        for address, word in self.memory.words.items():
+            self.case.write_word(address, word)
+        for kind, low, high, resp in self.memory.errors:
+            self.case.axi_error(kind, low, high, resp)
+
+    def write_streams(self):
+        for item in self.ingress:
+            if item[0] == "gap":
+                self.case.ingress_gap(item[1])
+            elif item[0] == "reset":
+                self.case.ingress.append(("reset",))
+            else:
+                beat = item[1]
+                self.case.ingress_beat(beat.lanes, beat.last, beat.start, beat.tag)

@@ -1,0 +1,104 @@
+# Floating-point references
+
+import numpy as np
+
+
+def reduce_channel(h, rho=0.0, weights=None):
+    """Return the upper factor R and a reducer y -> z for ||R x - z||^2.
+
+    The metric ||y - H W x||^2 + rho ||W x||^2 equals ||R x - z||^2 plus a
+    term that does not depend on x. W is diagonal (per-layer symbol scale).
+    """
+    h = np.asarray(h, dtype=complex)
+    layers = h.shape[1]
+    w = np.ones(layers) if weights is None else np.asarray(weights, dtype=float)
+    hw = h * w[np.newaxis, :]
+    gram = hw.conj().T @ hw + rho * np.diag(w * w)
+    lower = np.linalg.cholesky(gram)
+    upper = lower.conj().T
+
+    def reducer(y):
+        b = hw.conj().T @ np.asarray(y, dtype=complex)
+        return np.linalg.solve(lower, b)
+
+    return upper, reducer
+
+
+def candidate_grid(points):
+    """Every combination of per-layer points, layer 0 on the first axis."""
+    grids = np.meshgrid(*points, indexing="ij")
+    return np.stack([grid.ravel() for grid in grids], axis=1)
+
+
+class ExhaustiveMaxLog:
+    """Exhaustive max-log detection over one channel in floating point.
+
+    points[k] holds the symbol values of layer k (any scale) and labels[k]
+    their bit labels as integers, most significant bit first.
+    """
+
+    def __init__(self, h, points, labels, rho=0.0, weights=None):
+        self.points = [np.asarray(p, dtype=complex) for p in points]
+        self.labels = [np.asarray(lab, dtype=np.int64) for lab in labels]
+        self.sizes = [len(p) for p in self.points]
+        self.bits = [int(round(np.log2(s))) for s in self.sizes]
+        self.upper, self.reducer = reduce_channel(h, rho, weights)
+        candidates = candidate_grid(self.points)
+        self.products = candidates @ self.upper.T
+
+    def metrics(self, y):
+        """Metric of every candidate for one received vector."""
+        z = self.reducer(y)
+        residual = self.products - z[np.newaxis, :]
+        flat = np.sum(residual.real**2 + residual.imag**2, axis=1)
+        return flat.reshape(self.sizes)
+
+    def detect(self, y):
+        """Return hard indices per layer, ML metric and per-bit minima.
+
+        minima[i] is (min over bit = 0, min over bit = 1) for bit i, bits
+        in layer order and most significant first within a layer.
+        """
+        metric = self.metrics(y)
+        best = np.unravel_index(np.argmin(metric), metric.shape)
+        minima = []
+        layers = len(self.sizes)
+        for k in range(layers):
+            axes = tuple(a for a in range(layers) if a != k)
+            per_symbol = metric.min(axis=axes) if axes else metric
+            for bit in range(self.bits[k] - 1, -1, -1):
+                value = (self.labels[k] >> bit) & 1
+                minima.append((per_symbol[value == 0].min(), per_symbol[value == 1].min()))
+        return np.array(best), float(metric[best]), np.array(minima)
+
+
+def maxlog_llr(minima, scale, clip):
+    """Max-log LLRs, positive for bit 0, scaled and clipped, not rounded."""
+    minima = np.asarray(minima, dtype=float)
+    llr = (minima[:, 1] - minima[:, 0]) * scale
+    return np.clip(llr, -clip, clip)
+
+
+def rzf_precoder(h, s, alpha, beta):
+    """x = beta H (H^H H + alpha I)^-1 s for a batch of layer vectors (rows)."""
+    h = np.asarray(h, dtype=complex)
+    s = np.atleast_2d(np.asarray(s, dtype=complex))
+    gram = h.conj().T @ h + alpha * np.eye(h.shape[1])
+    w = np.linalg.solve(gram, s.T)
+    return (beta * (h @ w)).T
+
+
+def evm_db(measured, reference):
+    measured = np.asarray(measured, dtype=complex)
+    reference = np.asarray(reference, dtype=complex)
+    error = np.sum(np.abs(measured - reference) ** 2)
+    power = np.sum(np.abs(reference) ** 2)
+    return 10.0 * np.log10(error / power) if error > 0 else -np.inf
+
+
+def channel_with_condition(rng, antennas, layers, condition):
+    """Complex Gaussian channel reshaped to a given 2-norm condition number."""
+    raw = (rng.standard_normal((antennas, layers)) + 1j * rng.standard_normal((antennas, layers))) / np.sqrt(2)
+    left, _, right = np.linalg.svd(raw, full_matrices=False)
+    singular = np.geomspace(1.0, 1.0 / condition, layers) * np.sqrt(antennas)
+    return (left * singular[np.newaxis, :]) @ right

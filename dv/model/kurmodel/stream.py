@@ -1,0 +1,157 @@
+# Stream framing
+
+from dataclasses import dataclass, field
+
+from .descriptor import (
+    CODE_OK,
+    CODE_STREAM_LONG,
+    CODE_STREAM_SHORT,
+    CODE_STREAM_TAG,
+)
+
+INGRESS_LANES = 16
+EGRESS_BYTES = 32
+EGRESS_LANES = 8
+
+
+@dataclass
+class Beat:
+    lanes: list
+    last: bool = False
+    start: bool = False
+    tag: int = 0
+
+
+@dataclass
+class FrameResult:
+    code: int
+    stop: int
+    vectors: list = field(default_factory=list)
+    found: bool = True
+
+
+def sample_word(value):
+    """Pack a complex integer sample as 16-bit I (low) and Q (high)."""
+    real = int(value.real) & 0xFFFF
+    imag = int(value.imag) & 0xFFFF
+    return real | (imag << 16)
+
+
+def unpack_sample(word):
+    real = word & 0xFFFF
+    imag = (word >> 16) & 0xFFFF
+    real -= (real & 0x8000) << 1
+    imag -= (imag & 0x8000) << 1
+    return complex(real, imag)
+
+
+def beats_per_vector(desc):
+    return -(-desc.antennas // INGRESS_LANES) if desc.uplink else 1
+
+
+def vector_beats(desc, samples):
+    """Lane words of one vector (antenna samples uplink, layer symbols downlink)."""
+    words = [sample_word(value) for value in samples]
+    count = beats_per_vector(desc)
+    words += [0] * (count * INGRESS_LANES - len(words))
+    return [words[b * INGRESS_LANES : (b + 1) * INGRESS_LANES] for b in range(count)]
+
+
+def build_frame(desc, seq, vectors, fault=None, position=0):
+    """Ingress beats of one job's frame, optionally damaged.
+
+    fault: None, "lost_tlast" (no TLAST at all), "long" (extra beats after
+    the last one, TLAST at the end), "early_tlast" (frame cut after beat
+    `position`), "tlast_inside" (TLAST on beat `position` but the frame goes
+    on), "marker_inside" (start marker on beat `position`), "wrong_tag"
+    (marker tag of a later job).
+    """
+    beats = []
+    for samples in vectors:
+        for lanes in vector_beats(desc, samples):
+            beats.append(Beat(lanes=lanes))
+    beats[0].start = True
+    beats[0].tag = seq & 0xFF
+    if fault == "wrong_tag":
+        beats[0].tag = (seq + position) & 0xFF
+    if fault == "lost_tlast":
+        return beats
+    if fault == "long":
+        extra = [Beat(lanes=list(b.lanes)) for b in beats[:position]]
+        beats += extra
+    if fault == "early_tlast":
+        beats = beats[: position + 1]
+    if fault == "truncated":
+        return beats[:position]
+    if fault == "marker_inside":
+        beats[position].start = True
+        beats[position].tag = seq & 0xFF
+    if fault == "tlast_inside":
+        beats[position].last = True
+    beats[-1].last = True
+    return beats
+
+
+def take_frame(beats, cursor, seq, desc):
+    """Run one job's frame search and check from `cursor`.
+
+    Returns (FrameResult, cursor after the beats the job consumed). A
+    marker left in place is not consumed. The received vectors are lane
+    word lists of the vectors received whole before the stop.
+    """
+    per_vector = beats_per_vector(desc)
+    total = desc.vectors * per_vector
+    while True:
+        if cursor >= len(beats):
+            return FrameResult(CODE_STREAM_TAG, 0, found=False), cursor
+        beat = beats[cursor]
+        if not beat.start:
+            cursor += 1
+            continue
+        distance = (seq - beat.tag) % 256
+        if distance == 0:
+            break
+        if distance >= 128:
+            return FrameResult(CODE_STREAM_TAG, 0), cursor
+        cursor += 1
+        while cursor < len(beats) and not beats[cursor].start:
+            cursor += 1
+
+    received = []
+    words = []
+    for index in range(total):
+        if cursor >= len(beats):
+            raise ValueError("ingress ends inside a frame; the job would wait forever")
+        beat = beats[cursor]
+        if index and beat.start:
+            return FrameResult(CODE_STREAM_SHORT, index // per_vector, received), cursor
+        cursor += 1
+        words += beat.lanes
+        if (index + 1) % per_vector == 0:
+            received.append(words)
+            words = []
+        if beat.last and index != total - 1:
+            return FrameResult(CODE_STREAM_SHORT, len(received), received), cursor
+    if not beats[cursor - 1].last:
+        return FrameResult(CODE_STREAM_LONG, desc.vectors, received), cursor
+    return FrameResult(CODE_OK, desc.vectors, received), cursor
+
+
+def llr_beats(llr_bytes):
+    """Egress beats of one uplink vector as (data bytes, keep)."""
+    data = bytes(b & 0xFF for b in llr_bytes)
+    beats = []
+    for offset in range(0, len(data), EGRESS_BYTES):
+        chunk = data[offset : offset + EGRESS_BYTES]
+        beats.append((chunk, (1 << len(chunk)) - 1))
+    return beats
+
+
+def sample_beats(samples):
+    """Egress beats of one downlink vector as (data bytes, keep)."""
+    beats = []
+    for offset in range(0, len(samples), EGRESS_LANES):
+        chunk = samples[offset : offset + EGRESS_LANES]
+        data = b"".join(sample_word(value).to_bytes(4, "little") for value in chunk)
+        beats.append((data, (1 << (4 * len(chunk))) - 1))
+    return beats
