@@ -90,7 +90,7 @@ package kur_pkg;
   localparam int unsigned LlrW = 8;
 
   // ---------------------------------------------------------------------------
-  // Fixed-point formats at unit boundaries (doc/datapath.rst)
+  // Fixed-point formats at unit boundaries (doc/preprocessing.rst, doc/linear_path.rst)
   // ---------------------------------------------------------------------------
 
   // R entries, r_ll, the corrected slicing scale e_ll and the regularization

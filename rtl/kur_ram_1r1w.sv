@@ -111,10 +111,10 @@ module kur_ram_1r1w #(
   assert property (@(posedge clk_i) rd_en_i |-> !$isunknown(rd_addr_i))
   else $error("kur_ram_1r1w: unknown read address");
 
-  assert property (@(posedge clk_i) wr_en_i |-> wr_addr_i < AddrW'(Depth))
+  assert property (@(posedge clk_i) wr_en_i |-> 32'(wr_addr_i) < Depth)
   else $error("kur_ram_1r1w: write address out of range");
 
-  assert property (@(posedge clk_i) rd_en_i |-> rd_addr_i < AddrW'(Depth))
+  assert property (@(posedge clk_i) rd_en_i |-> 32'(rd_addr_i) < Depth)
   else $error("kur_ram_1r1w: read address out of range");
 `endif
 
