@@ -1,0 +1,5 @@
+rtl/kur_pkg.sv
+rtl/kur_fifo.sv
+rtl/kur_dma.sv
+dv/unit/dma/kur_dma_tb_mem.sv
+dv/unit/dma/kur_dma_tb.sv
