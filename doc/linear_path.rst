@@ -108,7 +108,7 @@ matrix is never formed:
 1. Take the layer symbols into tree order and scale them down by 8 to
    leave headroom for channels with a condition number up to 30:
    ``v[t] = rnd(s[perm[t]], 3)`` for ``t < N``. The Q8.16 integer ``v[t]``
-   holds ``s * 2^-19``.
+   holds ``s * 2^-19``. Symbol lanes at or above N are ignored.
 2. Solve ``R^H u = v`` by forward substitution exactly as in uplink, with
    ``v[t]`` in place of ``b[t]``, giving ``u[t]``.
 3. Solve ``R w = u`` by backward substitution, from ``t = N - 1`` down to 0:
@@ -119,20 +119,29 @@ matrix is never formed:
       q[t] = sat(rnd(acc, 16), -2^26, 2^26 - 1)
       w[t] = sat(rnd(q[t] * inv_r[t], 16), -2^23, 2^23 - 1)
 
-4. Multiply by the channel in tree order and scale. The block exponent and
-   the factor ``2^(15 + 3 - 16 - 14)`` of the formats fold into one shift:
+   ``R * w`` has the real part ``Rr wr - Ri wi`` and the imaginary part
+   ``Rr wi + Ri wr``.
+
+4. Multiply by the channel in tree order and scale:
 
    .. code-block:: text
 
       acc[a] = sum over t < N of h[a][perm[t]] * w[t]                (exact)
       x[a]   = sat(rnd(beta * acc[a], 2 exp - 4), -2^15, 2^15 - 1)
 
+   The shift gathers the block exponent, the factor 8 of step 1 and the
+   formats of beta (Q2.14) and of the Q1.15 output, because ``beta 2^-14 *
+   2^15 * 2^19 * 2^-16 * 2^(-2 exp)`` is ``beta 2^(4 - 2 exp)``. ``acc[a]``
+   needs 44 bits and ``beta * acc[a]`` 60 bits.
+
 A sample is saturated when its I part, its Q part or both were clamped in
 step 4. The MAC array reports the number of saturated samples of each
-vector (0 to A) with the vector, and the job adds them up.
+vector (0 to A) once its last beat has left, and the job adds them up.
 
-Note that the downlink is not yet built in the MAC array or the solver. Both
-raise an assertion error in simulation if a downlink vector reaches them.
+The arithmetic keeps enough precision for the precoder accuracy that the
+requirements set. On the testbench channels with a condition number of 30 the
+output lies about 60 dB below the floating-point precoder (see `Measured
+results`_).
 
 Context store
 -------------
@@ -195,73 +204,191 @@ MAC array
 The array holds 64 complex multipliers in eight rows (layers) of eight
 columns (antennas), and two banks of weights. Each bank holds one channel's
 H in layer order, so the loader needs nothing but the rows of the H store
-and can start as soon as the channel has been published. The permutation
-into tree order and the constellation scale are applied to the eight sums at
-the end of each vector.
+and can start as soon as the channel has been published. The shadow bank is
+loaded from the H store while the active bank serves the current channel,
+and the banks swap with the first vector of the next channel without a lost
+cycle. A bank is reloaded once no vector that uses it remains in the array.
 
 Uplink vectors use the array in one of two shapes. With N above 4, each
 cycle takes 8 antennas for all 8 layers. With N of 4 or less, the lower and
 upper rows take different 8-antenna halves of one beat, so each cycle takes
 16 antennas for 4 layers. Because one ingress beat carries 16 antennas, the
-array never needs more than one beat a cycle.
+array never needs more than one beat a cycle. The rows are summed per layer
+and accumulated over the vector, and the permutation into tree order and the
+constellation scale are applied to the eight sums at the end of each vector.
 
-.. list-table:: Uplink cycles per vector
+A downlink vector takes ``ceil(A/8)`` cycles, one output beat each. Its
+``w`` is first put into layer order, so row l multiplies by the ``w[t]`` of
+the level whose layer is l, and every cycle forms ``h[a][l] * w`` for 8
+antennas and all 8 layers. The columns are summed per antenna, scaled by
+beta, shifted, rounded and saturated in the same stages that scale the
+uplink sums, and the beat is queued for the egress. Lanes at or past A carry
+zero with TKEEP clear. Because ``w`` has 24 bits, every multiplier takes a
+16-bit h and an operand of up to 24 bits.
+
+.. list-table:: Cycles per vector
    :header-rows: 1
    :widths: 30 35 35
 
-   * - Layers
+   * - Direction and layers
      - Cycles per vector
      - A = 32
-   * - 1 to 4
+   * - uplink, 1 to 4
      - ``ceil(A/16)``
      - 2
-   * - 5 to 8
+   * - uplink, 5 to 8
+     - ``ceil(A/8)``
+     - 4
+   * - downlink, 1 to 8
      - ``ceil(A/8)``
      - 4
 
-At 5 and 6 layers this is more than ``ceil(N A / 64)``. The shadow bank is
-loaded from the H store while the active bank serves the current channel,
-and the banks swap with the first vector of the next channel without a lost
-cycle. A bank is reloaded once no vector that uses it remains in the array.
+At 5 and 6 uplink layers this is more than ``ceil(N A / 64)`` (3 instead of
+4 at 32 antennas). Reaching it would need the idle rows to take the last
+antenna group of the vector for other layers, which means holding both
+ingress beats of a vector at once, a second vector buffer to keep the rate,
+an antenna selection per idle row and a layer mapping per cycle into the
+accumulators. That logic is not built, because the requirements set rates
+only at 4 and 8 layers, which the array meets.
 
 Triangular solver
 -----------------
 
-The solver keeps its own copy of ``R`` and ``inv_r`` of every context,
-written from the broadcast, so vectors of different channels follow each
-other without a gap. It is a pipeline with one stage group per level, and
-every group takes the vector's earlier results at once. The solver takes one
-vector a cycle, whatever N, so it meets one 8-layer vector every 4 cycles
-and one 4-layer vector every 2 cycles with room to spare.
+The solver keeps its own copy of R, ``inv_r`` and the permutation of every
+context, written from the broadcast, so vectors of different channels follow
+each other without a gap. It contains two substitution engines of one design
+(``kur_subst``). The forward engine solves ``R^H z = b`` in uplink and ``R^H
+u = v`` in downlink. The backward engine solves ``R w = u`` in downlink only.
+It keeps its steps in reverse level order (step r is level ``N - 1 - r``),
+so both engines run the same forward recursion over their own coefficients.
+
+An engine is folded into two lanes. Lane A takes steps 0 to ``P - 1`` and
+lane B steps P to ``N - 1``, with ``P = ceil(N/2)``. Each lane is a ring of
+four stages (products, residual, scaling by ``1/r``, rounding), and a vector
+stays in its ring slot for one lap per step, so it carries its own results
+with it. A new vector enters lane A whenever the slot passing the input is
+free, and leaves lane A into lane B after P laps. Because two vectors that
+share a lane A slot entered at least P laps apart, the lane B slot is always
+free when a vector arrives there. Lane A has 3 complex multipliers and lane
+B 7, one per earlier step, and each lane has one scaling multiplier pair.
+The coefficients of the next step are read while the current step is
+rounded.
+
+Each lane finishes four vectors every ``4 P`` cycles, so an engine takes one
+vector every P cycles and holds a latency of ``4 N`` cycles. The engines
+finish vectors in bursts of up to four, so the downlink queue in front of the
+MAC array holds four vectors and the solver does not stall on it.
+
+.. list-table:: Solver cycles per vector, either direction
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Layers
+     - Cycles per vector
+   * - 1 and 2
+     - 1
+   * - 3 and 4
+     - 2
+   * - 5 and 6
+     - 3
+   * - 7 and 8
+     - 4
 
 Measured results
 ----------------
 
-The unit testbench in ``dv/unit/linear`` drives the MAC array and the solver
-together and checks every ``b`` and ``z`` against a Python model of this page
-(``linear_ref.py``), over sizes from 1 to 8 layers and 8 to 32 antennas,
-saturating channels and negative block exponents, with random input gaps and
-output backpressure. Run ``dv/unit/linear/run_linear.sh``. The rate runs
-use six channels of 96 vectors with no gaps and no backpressure.
+Three unit testbenches in ``dv/unit/linear`` check these units. Run
+``dv/unit/linear/run_linear.sh``, which writes the cases with
+``linear_ref.py`` and ends with the total of passed and failed checks.
 
-.. list-table::
+* ``tb_linear`` drives the uplink MAC array and the solver together and
+  checks every ``b`` and ``z`` against ``linear_ref.py``, a Python model of
+  this page, over sizes from 1 to 8 layers and 8 to 32 antennas, saturating
+  channels and negative block exponents, with random input gaps and output
+  backpressure.
+* ``tb_downlink`` drives the solver and the MAC array in downlink. The
+  contexts come from the preprocessing model of ``dv/model``, the expected
+  samples and saturation counts from ``linear_ref.py`` (which must agree with
+  the model's own precoder before a case is written), and the floating-point
+  reference from ``x = beta H (H^H H + alpha I)^-1 s`` in NumPy. Every
+  sample, TKEEP lane, end-of-vector flag, saturation count and context release
+  is checked, and the EVM against the floating-point reference must be -40 dB
+  or lower.
+* ``tb_context`` checks the context store.
+
+The rate runs use six channels of 96 vectors at 32 antennas with no gaps and
+no backpressure.
+
+.. list-table:: Rates
    :header-rows: 1
    :widths: 40 30 30
 
    * - Run
      - Cycles per vector
-     - Figure
-   * - 8 layers, 32 antennas
-     - 3.998 in, 3.995 out
+     - Required
+   * - uplink, 8 layers
+     - 3.998 in, 4.000 out
      - 4
-   * - 4 layers, 32 antennas
-     - 2.000 in, 1.998 out
+   * - uplink, 4 layers
+     - 2.000 in, 2.000 out
      - 2
+   * - downlink, 8 layers
+     - 3.979 in, 4.000 out
+     - 4.4
 
-Quick synthesis at the ASAP7 slow corner with a 3.0 ns clock met timing for
-all three units by the synthesis estimate before layout. The MAC array came
-to about 234,000 cells (27,700 registers), the solver to 176,000 (23,900
-registers) and the context store to 5,300 plus the H store macros.
+.. list-table:: Downlink accuracy against the floating-point precoder
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Case
+     - Condition number
+     - EVM
+   * - 8 layers, 32 antennas, alpha 0
+     - 30
+     - -62.2 dB
+   * - 4 layers, 32 antennas, alpha 3000
+     - 10
+     - -70.7 dB
+   * - 5 layers, 20 antennas, alpha 100
+     - 30
+     - -60.1 dB
+   * - 3 layers, 9 antennas, alpha 0
+     - 20
+     - -60.4 dB
+   * - 1 layer, 8 antennas, alpha 0
+     - 1
+     - -65.9 dB
+   * - 8 layers, 32 antennas, rate run
+     - 30
+     - -60.2 dB
+
+Quick synthesis of each unit alone at the ASAP7 slow corner with a 3.0 ns
+clock met timing by the synthesis estimate before layout. No layout has been
+run.
+
+.. list-table:: Quick synthesis
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Unit
+     - Cells
+     - Registers
+   * - MAC array with downlink
+     - 333,700
+     - 32,800
+   * - solver, forward and backward engines
+     - 163,700
+     - 24,500
+   * - one substitution engine
+     - 72,900
+     - 10,800
+   * - context store, without the H store macros
+     - 5,300
+     - 1,100
+
+The MAC array grew from about 234,000 cells (uplink only) because its
+multipliers take the 24-bit ``w`` and the column sums were added. The solver
+was about 176,000 cells when it was fully unrolled for uplink alone.
 
 Ports
 -----
@@ -275,3 +402,9 @@ complete them:
 * Every channel started on ``chol_start`` ends with exactly one
   ``chol_done_valid_i``, after its last broadcast beat when it publishes.
 * A context's broadcast ends before its first vector reaches the solver.
+* A downlink vector on ``vec_i`` of the solver is one beat with both
+  ``first`` and ``last`` set.
+* ``release_valid_o`` and ``sat_valid_o`` of the MAC array pulse together,
+  one cycle after the last beat of a downlink vector is accepted on
+  ``out_o``.
+* A job never mixes uplink and downlink vectors in these units.

@@ -23,7 +23,10 @@ rtl/kur_chol_const.sv
 rtl/kur_chol_array.sv
 rtl/kur_gram_norm.sv
 rtl/kur_gram_chol.sv
+rtl/kur_mac_bank.sv
+rtl/kur_mac_output.sv
 rtl/kur_mac_array.sv
+rtl/kur_subst.sv
 rtl/kur_trisolve.sv
 rtl/kur_ledger.sv
 rtl/kur_rob.sv

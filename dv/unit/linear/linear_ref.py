@@ -1,0 +1,327 @@
+#!/usr/bin/env python3
+"""Stimulus and expected values for the MAC array and solver unit benches.
+
+The arithmetic follows the uplink matched filter, the forward substitution
+and the downlink precoder of the linear datapath chapter, on Python integers.
+Downlink channels are factorized by the preprocessing model, and every
+downlink vector is also checked here against the model's own precoder and
+given a floating-point regularized zero-forcing reference.
+"""
+
+import argparse
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+
+from kurmodel import linear as model_linear  # noqa: E402
+from kurmodel.descriptor import DOWNLINK, Descriptor  # noqa: E402
+from kurmodel.preprocess import preprocess  # noqa: E402
+
+MOD_ENERGY = [2, 10, 42, 170]
+MOD_SCALE = [46341, 20724, 10112, 5026]
+MAX_LAYERS = 8
+
+
+def rnd(value, shift):
+    if shift <= 0:
+        return value << (-shift)
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def sat(value, low, high):
+    return max(low, min(high, value))
+
+
+def sat_signed(value, width):
+    return sat(value, -(1 << (width - 1)), (1 << (width - 1)) - 1)
+
+
+def matched_filter(h, y, perm, mods, exp, layers):
+    b = [(0, 0)] * MAX_LAYERS
+    for level in range(layers):
+        layer = perm[level]
+        acc_re = 0
+        acc_im = 0
+        for antenna, (yr, yi) in enumerate(y):
+            hr, hi = h[antenna][layer]
+            acc_re += hr * yr + hi * yi
+            acc_im += hr * yi - hi * yr
+        d = MOD_SCALE[mods[level]]
+        b[level] = (sat_signed(rnd(d * acc_re, 2 * exp), 32),
+                    sat_signed(rnd(d * acc_im, 2 * exp), 32))
+    return b
+
+
+def forward(b, r, inv_r, layers):
+    z = [(0, 0)] * MAX_LAYERS
+    for level in range(layers):
+        acc_re = b[level][0] << 16
+        acc_im = b[level][1] << 16
+        for m in range(level):
+            rr, ri = r[m][level]
+            zr, zi = z[m]
+            acc_re -= rr * zr + ri * zi
+            acc_im -= rr * zi - ri * zr
+        q_re = sat_signed(rnd(acc_re, 16), 27)
+        q_im = sat_signed(rnd(acc_im, 16), 27)
+        z[level] = (sat_signed(rnd(q_re * inv_r[level], 16), 24),
+                    sat_signed(rnd(q_im * inv_r[level], 16), 24))
+    return z
+
+
+def backward(u, r, inv_r, layers):
+    w = [(0, 0)] * MAX_LAYERS
+    for level in range(layers - 1, -1, -1):
+        acc_re = u[level][0] << 16
+        acc_im = u[level][1] << 16
+        for m in range(level + 1, layers):
+            rr, ri = r[level][m]
+            wr, wi = w[m]
+            acc_re -= rr * wr - ri * wi
+            acc_im -= rr * wi + ri * wr
+        q_re = sat_signed(rnd(acc_re, 16), 27)
+        q_im = sat_signed(rnd(acc_im, 16), 27)
+        w[level] = (sat_signed(rnd(q_re * inv_r[level], 16), 24),
+                    sat_signed(rnd(q_im * inv_r[level], 16), 24))
+    return w
+
+
+def precode(h, s, perm, exp, r, inv_r, beta, layers, antennas):
+    """Antenna samples and saturated count of one downlink vector."""
+    v = [(0, 0)] * MAX_LAYERS
+    for level in range(layers):
+        v[level] = (rnd(s[perm[level]][0], 3), rnd(s[perm[level]][1], 3))
+    u = forward(v, r, inv_r, layers)
+    w = backward(u, r, inv_r, layers)
+    x = []
+    saturated = 0
+    for antenna in range(antennas):
+        acc_re = 0
+        acc_im = 0
+        for level in range(layers):
+            hr, hi = h[antenna][perm[level]]
+            wr, wi = w[level]
+            acc_re += hr * wr - hi * wi
+            acc_im += hr * wi + hi * wr
+        x_re = rnd(beta * acc_re, 2 * exp - 4)
+        x_im = rnd(beta * acc_im, 2 * exp - 4)
+        clamped = (sat_signed(x_re, 16), sat_signed(x_im, 16))
+        saturated += int(clamped != (x_re, x_im))
+        x.append(clamped)
+    return x, saturated
+
+
+def conditioned_channel(rng, antennas, layers, condition, amplitude):
+    """Gaussian channel with its singular values spread to a condition number."""
+    raw = (rng.standard_normal((antennas, layers)) + 1j * rng.standard_normal((antennas, layers)))
+    left, _, right = np.linalg.svd(raw, full_matrices=False)
+    singular = np.geomspace(1.0, 1.0 / condition, layers)
+    h = (left * singular[np.newaxis, :]) @ right
+    h *= amplitude / np.abs(h).max()
+    return np.round(h.real) + 1j * np.round(h.imag)
+
+
+def write_dl_case(path, name, seed, layers, antennas, group, channels, condition, alpha, headroom):
+    """Downlink case: the model's contexts, exact samples and float references."""
+    rng = np.random.default_rng(seed)
+    amplitude = 12000.0
+    chans = []
+    for _ in range(channels):
+        h = conditioned_channel(rng, antennas, layers, condition, amplitude)
+        hfull = np.zeros((antennas, MAX_LAYERS), dtype=complex)
+        hfull[:, :layers] = h
+        symbols = []
+        for _ in range(group):
+            points = rng.integers(0, 8, (layers, 2)) * 2 - 7
+            sym = (points[:, 0] + 1j * points[:, 1]) / np.sqrt(42.0) * 2**14
+            symbols.append(np.round(sym.real) + 1j * np.round(sym.imag))
+        chans.append((hfull, symbols))
+
+    # Beta puts the largest sample at the headroom fraction of full scale
+    peak = 0.0
+    for hfull, symbols in chans:
+        h = hfull[:, :layers]
+        gram = h.conj().T @ h + alpha * np.eye(layers)
+        for sym in symbols:
+            peak = max(peak, np.abs(2**15 * h @ np.linalg.solve(gram, sym)).max())
+    beta = int(min((1 << 16) - 1, headroom * 32767 / peak * 2**14))
+
+    desc = Descriptor(direction=DOWNLINK, layers=layers, antennas=antennas, rho=int(alpha * 256),
+                      beta=beta, pivot_threshold=0)
+    lines = [f"{layers} {antennas} {group} {channels} {beta}"]
+    vectors = 0
+    mismatches = 0
+    for hfull, symbols in chans:
+        context = preprocess(desc, hfull)
+        perm = context.perm + list(range(layers, MAX_LAYERS))
+        r = [[(0, 0)] * MAX_LAYERS for _ in range(MAX_LAYERS)]
+        inv_r = [0] * MAX_LAYERS
+        for level, entry in enumerate(context.levels):
+            r[level] = [tuple(int(v) for v in pair) for pair in entry.r] + \
+                [(0, 0)] * (MAX_LAYERS - len(entry.r))
+            inv_r[level] = entry.inv_r
+        exp = context.block_exp
+        h = [[(int(hfull[a, k].real), int(hfull[a, k].imag)) for k in range(MAX_LAYERS)]
+             for a in range(antennas)]
+        lines.append(f"{exp}")
+        for level in range(MAX_LAYERS):
+            row = " ".join(f"{re} {im}" for re, im in r[level])
+            lines.append(f"{perm[level]} 0 {inv_r[level]} {row}")
+        for antenna in range(antennas):
+            lines.append(" ".join(f"{re} {im}" for re, im in h[antenna]))
+        hm = hfull[:, :layers]
+        gram = hm.conj().T @ hm + alpha * np.eye(layers)
+        for sym in symbols:
+            s = [(int(sym[k].real), int(sym[k].imag)) for k in range(layers)]
+            s += [(0, 0)] * (MAX_LAYERS - layers)
+            x, saturated = precode(h, s, perm, exp, r, inv_r, beta, layers, antennas)
+            model_x, model_saturated, _ = model_linear.precode(
+                context, desc, [complex(*pair) for pair in s])
+            if [complex(*pair) for pair in x] != list(model_x) or saturated != model_saturated:
+                mismatches += 1
+            x_float = beta / 2**14 * 2**15 * hm @ np.linalg.solve(gram, sym)
+            lines.append(" ".join(f"{re} {im}" for re, im in s))
+            lines.append(" ".join(f"{re} {im}" for re, im in x) + f" {saturated}")
+            lines.append(" ".join(f"{v.real:.4f} {v.imag:.4f}" for v in x_float))
+            vectors += 1
+    path.write_text("\n".join(lines) + "\n")
+    print(f"{name}: downlink N={layers} A={antennas} G={group} channels={channels} "
+          f"vectors={vectors} beta={beta} condition={condition}, "
+          f"{mismatches} disagreements with the model's precoder")
+    if mismatches:
+        raise SystemExit(f"{name}: bench reference and model precoder disagree")
+
+
+def make_channel(rng, layers, antennas, mods, style):
+    """Random channel, permutation and a floating-point Cholesky factor."""
+    if style == "small":
+        amplitude = 40.0
+    elif style == "tiny":
+        amplitude = 2.0
+    elif style == "huge":
+        amplitude = 20000.0
+    else:
+        amplitude = float(rng.choice([500.0, 3000.0, 9000.0]))
+    h_float = (rng.standard_normal((antennas, MAX_LAYERS)) +
+               1j * rng.standard_normal((antennas, MAX_LAYERS))) * amplitude
+    if style == "huge":
+        h_float = np.clip(h_float.real, -32768, 32767) + 1j * np.clip(h_float.imag, -32768, 32767)
+    h = [[(int(np.clip(round(h_float[a, k].real), -32768, 32767)),
+           int(np.clip(round(h_float[a, k].imag), -32768, 32767)))
+          for k in range(MAX_LAYERS)] for a in range(antennas)]
+    perm = list(rng.permutation(layers)) + list(range(layers, MAX_LAYERS))
+    level_mods = [mods[perm[level]] for level in range(MAX_LAYERS)]
+
+    # Normalized Gram matrix in tree order, scaled by the constellation scale
+    hm = np.array([[complex(*h[a][perm[t]]) for t in range(layers)] for a in range(antennas)])
+    d = np.array([MOD_SCALE[level_mods[t]] / 65536.0 for t in range(layers)])
+    gram = (hm.conj().T @ hm) * np.outer(d, d) + 1e-3 * np.eye(layers)
+    pmax = max(gram[t, t].real for t in range(layers)) * 2**24
+    exp = (int(pmax).bit_length() - 1 - 24) // 2 if pmax >= 1 else 0
+    if style == "exp_shift":
+        exp += int(rng.integers(-3, 4))
+    elif style == "exp_low":
+        exp -= int(rng.integers(5, 9))
+    elif style == "tiny":
+        exp = -int(rng.integers(0, 9))
+    gnorm = gram * 2.0**(-2 * exp)
+    upper = np.linalg.cholesky(gnorm).conj().T
+    r = [[(0, 0)] * MAX_LAYERS for _ in range(MAX_LAYERS)]
+    inv_r = [0] * MAX_LAYERS
+    for t in range(layers):
+        for u in range(layers):
+            if u > t:
+                r[t][u] = (sat_signed(int(round(upper[t, u].real * 65536)), 18),
+                           sat_signed(int(round(upper[t, u].imag * 65536)), 18))
+        diag = upper[t, t].real
+        r[t][t] = (sat_signed(int(round(diag * 65536)), 18), 0)
+        inv_r[t] = sat(int(round(65536 / max(diag, 1e-9))), 0, (1 << 24) - 1)
+    if style == "exp_shift" and rng.random() < 0.5:
+        inv_r = [sat(v * int(rng.integers(1, 200)), 0, (1 << 24) - 1) for v in inv_r]
+    return h, perm, level_mods, exp, r, inv_r
+
+
+def write_case(path, name, seed, layers, antennas, group, channels, styles, amplitude):
+    rng = np.random.default_rng(seed)
+    mods = [int(rng.integers(0, 4)) for _ in range(MAX_LAYERS)]
+    lines = [f"{layers} {antennas} {group} {channels}"]
+    vectors = 0
+    for channel in range(channels):
+        style = styles[channel % len(styles)]
+        h, perm, level_mods, exp, r, inv_r = make_channel(rng, layers, antennas, mods, style)
+        lines.append(f"{exp}")
+        for level in range(MAX_LAYERS):
+            row = " ".join(f"{re} {im}" for re, im in r[level])
+            lines.append(f"{perm[level]} {level_mods[level]} {inv_r[level]} {row}")
+        for antenna in range(antennas):
+            lines.append(" ".join(f"{re} {im}" for re, im in h[antenna]))
+        for _ in range(group):
+            scale = amplitude if amplitude else float(rng.choice([300.0, 3000.0, 12000.0]))
+            y = [(int(np.clip(round(rng.standard_normal() * scale), -32768, 32767)),
+                  int(np.clip(round(rng.standard_normal() * scale), -32768, 32767)))
+                 for _ in range(antennas)]
+            if rng.random() < 0.05:
+                y = [(32767 * int(rng.choice([-1, 1])), -32768) for _ in range(antennas)]
+            b = matched_filter(h, y, perm, level_mods, exp, layers)
+            z = forward(b, r, inv_r, layers)
+            lines.append(" ".join(f"{re} {im}" for re, im in y))
+            lines.append(" ".join(f"{re} {im}" for re, im in b))
+            lines.append(" ".join(f"{re} {im}" for re, im in z))
+            vectors += 1
+    path.write_text("\n".join(lines) + "\n")
+    print(f"{name}: N={layers} A={antennas} G={group} channels={channels} vectors={vectors}")
+
+
+CASES = [
+    # name, seed, layers, antennas, group, channels, channel styles, sample amplitude
+    ("mixed8", 11, 8, 32, 12, 7, ["normal", "exp_shift", "huge", "small"], 0),
+    ("mixed4", 12, 4, 32, 10, 6, ["normal", "exp_shift"], 0),
+    ("odd3", 13, 3, 20, 9, 5, ["normal", "exp_shift", "small"], 0),
+    ("odd5", 14, 5, 17, 7, 5, ["normal", "exp_shift"], 0),
+    ("one", 15, 1, 8, 6, 5, ["normal", "exp_shift"], 0),
+    ("odd7", 16, 7, 9, 8, 5, ["normal", "huge"], 0),
+    ("two32", 17, 2, 32, 8, 5, ["normal"], 0),
+    ("six24", 18, 6, 24, 8, 5, ["normal", "exp_shift"], 0),
+    ("saturate", 19, 8, 32, 8, 6, ["tiny", "exp_low"], 0),
+    ("rate8", 21, 8, 32, 96, 6, ["normal"], 3000.0),
+    ("rate4", 22, 4, 32, 96, 6, ["normal"], 3000.0),
+]
+
+
+DL_CASES = [
+    # name, seed, layers, antennas, group, channels, condition, alpha, headroom
+    ("dl8", 31, 8, 32, 10, 6, 30.0, 0.0, 0.5),
+    ("dl4", 32, 4, 32, 10, 5, 10.0, 3000.0, 0.5),
+    ("dl_odd", 33, 5, 20, 8, 5, 30.0, 100.0, 0.5),
+    ("dl_one", 34, 1, 8, 6, 5, 1.0, 0.0, 0.5),
+    ("dl_small", 35, 3, 9, 8, 5, 20.0, 0.0, 0.5),
+    ("dl_sat", 36, 8, 32, 8, 5, 30.0, 0.0, 3.0),
+    ("dl_rate8", 37, 8, 32, 96, 6, 30.0, 0.0, 0.5),
+]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", required=True, help="output folder")
+    args = parser.parse_args()
+    out = pathlib.Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    names = []
+    for name, seed, layers, antennas, group, channels, styles, amplitude in CASES:
+        write_case(out / f"{name}.txt", name, seed, layers, antennas, group, channels, styles,
+                   amplitude)
+        names.append(name)
+    (out / "cases.txt").write_text("\n".join(names) + "\n")
+    dl_names = []
+    for name, seed, layers, antennas, group, channels, condition, alpha, headroom in DL_CASES:
+        write_dl_case(out / f"{name}.txt", name, seed, layers, antennas, group, channels, condition,
+                      alpha, headroom)
+        dl_names.append(name)
+    (out / "dl_cases.txt").write_text("\n".join(dl_names) + "\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,39 @@
+#!/usr/bin/env bash
+# Linear datapath unit benches: uplink MAC array with solver, downlink solver
+# with MAC array, and context store
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+build=${BUILD:-$root/build/linear}
+cd "$root"
+mkdir -p "$build"
+
+echo "linear: writing cases"
+python3 dv/unit/linear/linear_ref.py --out "$build/cases" || exit 1
+
+total_passed=0
+total_failed=0
+
+for bench in tb_linear tb_downlink tb_context; do
+  echo "linear: building $bench"
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 0 \
+    --top-module "$bench" -Mdir "$build/obj_$bench" -f "dv/unit/linear/$bench.f" \
+    > "$build/$bench.build.log" 2>&1; then
+    echo "linear: $bench does not build, see $build/$bench.build.log"
+    total_failed=$((total_failed + 1))
+    continue
+  fi
+  echo "linear: running $bench"
+  "$build/obj_$bench/V$bench" +cases="$build/cases" | tee "$build/$bench.log"
+  summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$build/$bench.log" | tail -n 1)
+  if [ -z "$summary" ]; then
+    echo "linear: $bench ended without a summary"
+    total_failed=$((total_failed + 1))
+    continue
+  fi
+  total_passed=$((total_passed + $(echo "$summary" | cut -d' ' -f1)))
+  total_failed=$((total_failed + $(echo "$summary" | cut -d' ' -f3)))
+done
+
+echo "linear: $total_passed passed, $total_failed failed"
+[ "$total_failed" -eq 0 ]

@@ -1,0 +1,508 @@
+// Downlink solver and MAC array unit testbench
+
+module tb_downlink;
+  import kur_pkg::*;
+
+  localparam int MaxChannels = 8;
+  localparam int MaxVectors = 600;
+  localparam int TimeoutCycles = 200000;
+  localparam real EvmLimitDb = -40.0;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Units under test
+  // ---------------------------------------------------------------------------
+
+  job_t job;
+  logic job_start;
+  logic bcast_valid;
+  ctx_bcast_t bcast;
+  logic h_rd_valid;
+  logic h_rd_ready;
+  h_rd_req_t h_rd;
+  logic h_data_valid;
+  logic [HRowW-1:0] h_data;
+  logic vec_valid;
+  logic vec_ready;
+  vec_beat_t vec;
+  logic wvec_valid;
+  logic wvec_ready;
+  wvec_t wvec;
+  logic out_valid;
+  logic out_ready;
+  out_beat_t out_beat;
+  logic release_valid;
+  logic [CtxW-1:0] release_ctx;
+  logic sat_valid;
+  logic [5:0] sat_count;
+  logic mac_vec_ready;
+  logic bvec_valid;
+  bvec_t bvec;
+  logic sol_bvec_ready;
+  logic zvec_valid;
+  zvec_t zvec;
+
+  kur_trisolve u_trisolve (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .job_i(job),
+      .bcast_valid_i(bcast_valid),
+      .bcast_i(bcast),
+      .bvec_valid_i(1'b0),
+      .bvec_ready_o(sol_bvec_ready),
+      .bvec_i('0),
+      .zvec_valid_o(zvec_valid),
+      .zvec_ready_i(1'b1),
+      .zvec_o(zvec),
+      .vec_valid_i(vec_valid),
+      .vec_ready_o(vec_ready),
+      .vec_i(vec),
+      .wvec_valid_o(wvec_valid),
+      .wvec_ready_i(wvec_ready),
+      .wvec_o(wvec)
+  );
+
+  kur_mac_array u_mac_array (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .job_i(job),
+      .job_start_i(job_start),
+      .bcast_valid_i(bcast_valid),
+      .bcast_i(bcast),
+      .h_rd_valid_o(h_rd_valid),
+      .h_rd_ready_i(h_rd_ready),
+      .h_rd_o(h_rd),
+      .h_data_valid_i(h_data_valid),
+      .h_data_i(h_data),
+      .vec_valid_i(1'b0),
+      .vec_ready_o(mac_vec_ready),
+      .vec_i('0),
+      .bvec_valid_o(bvec_valid),
+      .bvec_ready_i(1'b1),
+      .bvec_o(bvec),
+      .wvec_valid_i(wvec_valid),
+      .wvec_ready_o(wvec_ready),
+      .wvec_i(wvec),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_ready),
+      .out_o(out_beat),
+      .release_valid_o(release_valid),
+      .release_ctx_o(release_ctx),
+      .sat_valid_o(sat_valid),
+      .sat_count_o(sat_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Case data
+  // ---------------------------------------------------------------------------
+
+  int layers;
+  int antennas;
+  int group;
+  int channels;
+  int beta;
+  int exps[MaxChannels];
+  int perm[MaxChannels][MaxLayers];
+  int inv_r[MaxChannels][MaxLayers];
+  int r_val[MaxChannels][MaxLayers][MaxLayers][2];
+  logic [HRowW-1:0] h_rows[MaxChannels][MaxAntennas];
+  logic [IngressDataW-1:0] s_beats[MaxVectors];
+  int x_expect[MaxVectors][MaxAntennas][2];
+  int sat_expect[MaxVectors];
+  real x_float[MaxVectors][MaxAntennas][2];
+
+  function automatic int read_int(int fd);
+    int value;
+    if ($fscanf(fd, "%d", value) != 1) begin
+      $fatal(1, "tb_downlink: case file ended early");
+    end
+    return value;
+  endfunction
+
+  function automatic real read_real(int fd);
+    real value;
+    if ($fscanf(fd, "%f", value) != 1) begin
+      $fatal(1, "tb_downlink: case file ended early");
+    end
+    return value;
+  endfunction
+
+  task automatic load_case(string path);
+    int fd;
+    int vector;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $fatal(1, "tb_downlink: cannot open %s", path);
+    end
+    layers = read_int(fd);
+    antennas = read_int(fd);
+    group = read_int(fd);
+    channels = read_int(fd);
+    beta = read_int(fd);
+    vector = 0;
+    for (int channel = 0; channel < channels; channel++) begin
+      exps[channel] = read_int(fd);
+      for (int level = 0; level < MaxLayers; level++) begin
+        perm[channel][level] = read_int(fd);
+        void'(read_int(fd));
+        inv_r[channel][level] = read_int(fd);
+        for (int u = 0; u < MaxLayers; u++) begin
+          r_val[channel][level][u][0] = read_int(fd);
+          r_val[channel][level][u][1] = read_int(fd);
+        end
+      end
+      for (int antenna = 0; antenna < antennas; antenna++) begin
+        for (int layer = 0; layer < MaxLayers; layer++) begin
+          h_rows[channel][antenna][ComplexW*layer+:SampleW] = SampleW'(read_int(fd));
+          h_rows[channel][antenna][ComplexW*layer+SampleW+:SampleW] = SampleW'(read_int(fd));
+        end
+      end
+      for (int index = 0; index < group; index++) begin
+        // Fill lanes at or above N with noise; the solver must ignore them
+        for (int word = 0; word < IngressDataW / 32; word++) begin
+          s_beats[vector][32*word+:32] = $urandom();
+        end
+        for (int layer = 0; layer < MaxLayers; layer++) begin
+          int re;
+          int im;
+          re = read_int(fd);
+          im = read_int(fd);
+          if (layer < layers) begin
+            s_beats[vector][ComplexW*layer+:SampleW] = SampleW'(re);
+            s_beats[vector][ComplexW*layer+SampleW+:SampleW] = SampleW'(im);
+          end
+        end
+        for (int antenna = 0; antenna < antennas; antenna++) begin
+          x_expect[vector][antenna][0] = read_int(fd);
+          x_expect[vector][antenna][1] = read_int(fd);
+        end
+        sat_expect[vector] = read_int(fd);
+        for (int antenna = 0; antenna < antennas; antenna++) begin
+          x_float[vector][antenna][0] = read_real(fd);
+          x_float[vector][antenna][1] = read_real(fd);
+        end
+        vector++;
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // H store model
+  // ---------------------------------------------------------------------------
+
+  logic [HRowW-1:0] h_store[NumContexts][MaxAntennas];
+  bit random_mode;
+
+  always_ff @(posedge clk) begin
+    h_data_valid <= h_rd_valid && h_rd_ready;
+    if (h_rd_valid && h_rd_ready) begin
+      h_data <= h_store[h_rd.ctx][h_rd.row];
+    end else begin
+      h_data <= 'x;
+    end
+    h_rd_ready <= !random_mode || ($urandom_range(99) < 60);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Publisher, driver and checkers
+  // ---------------------------------------------------------------------------
+
+  int published[MaxChannels];
+  int released[MaxChannels];
+  int x_seen;
+  int x_errors;
+  int beat_errors;
+  int sat_errors;
+  int release_errors;
+  int sat_seen;
+  int sat_total;
+  int cycle;
+  int first_in_cycle;
+  int last_in_cycle;
+  int first_out_cycle;
+  int last_out_cycle;
+  int vectors_in;
+  int out_beat_index;
+  int out_vector;
+  real error_power;
+  real reference_power;
+
+  always_ff @(posedge clk) cycle <= cycle + 1;
+
+  task automatic publish(int channel);
+    int ctx;
+    ctx = channel % NumContexts;
+    for (int antenna = 0; antenna < MaxAntennas; antenna++) begin
+      h_store[ctx][antenna] = (antenna < antennas) ? h_rows[channel][antenna] : HRowW'($urandom());
+    end
+    for (int level = 0; level < layers; level++) begin
+      @(negedge clk);
+      bcast_valid = 1'b1;
+      bcast = '0;
+      bcast.ctx = CtxW'(ctx);
+      bcast.level = LayerW'(level);
+      bcast.last = (level == layers - 1);
+      for (int u = 0; u < MaxLayers; u++) begin
+        bcast.r[u].re = RW'(r_val[channel][level][u][0]);
+        bcast.r[u].im = RW'(r_val[channel][level][u][1]);
+      end
+      bcast.inv_r = InvRW'(inv_r[channel][level]);
+      bcast.layer = LayerW'(perm[channel][level]);
+      bcast.mod = ModQpsk;
+      bcast.block_exp = BlockExpW'(exps[channel]);
+      bcast.beta = 16'(beta);
+    end
+    @(negedge clk);
+    bcast_valid = 1'b0;
+    published[channel] = cycle;
+  endtask
+
+  // Publish each channel once the channel four before it has been released
+  task automatic publisher();
+    for (int channel = 0; channel < channels; channel++) begin
+      if (channel >= NumContexts) begin
+        while (released[channel-NumContexts] < group) @(negedge clk);
+      end
+      repeat (random_mode ? $urandom_range(20) : 0) @(negedge clk);
+      publish(channel);
+    end
+  endtask
+
+  task automatic driver();
+    for (int vector = 0; vector < channels * group; vector++) begin
+      int channel;
+      channel = vector / group;
+      while (published[channel] < 0 || cycle < published[channel] + 4) @(negedge clk);
+      if (random_mode) begin
+        repeat ($urandom_range(3) == 0 ? $urandom_range(6) : 0) @(negedge clk);
+      end
+      vec_valid = 1'b1;
+      vec.seq   = VecIdxW'(vector);
+      vec.ctx   = CtxW'(channel % NumContexts);
+      vec.first = 1'b1;
+      vec.last  = 1'b1;
+      vec.data  = s_beats[vector];
+      // Sample ready just before the edge that takes the beat
+      forever begin
+        bit taken;
+        #4;
+        taken = vec_ready;
+        @(negedge clk);
+        if (taken) break;
+      end
+      vec_valid = 1'b0;
+      if (vector == 0) first_in_cycle = cycle;
+      last_in_cycle = cycle;
+      vectors_in++;
+    end
+    vec_valid = 1'b0;
+  endtask
+
+  always_ff @(posedge clk) begin
+    out_ready <= !random_mode || ($urandom_range(99) < 70);
+  end
+
+  // Check every output beat against the exact samples and sum the error
+  // against the floating-point precoder
+  always @(posedge clk) begin
+    if (rst_n && out_valid && out_ready) begin
+      int beats;
+      beats = (antennas + 7) / 8;
+      for (int lane = 0; lane < 8; lane++) begin
+        int antenna;
+        bit kept;
+        antenna = 8 * out_beat_index + lane;
+        kept = (antenna < antennas);
+        if (out_beat.keep[4*lane+:4] != {4{kept}}) begin
+          beat_errors++;
+        end
+        if (kept) begin
+          int got_re;
+          int got_im;
+          got_re = int'($signed(out_beat.data[ComplexW*lane+:SampleW]));
+          got_im = int'($signed(out_beat.data[ComplexW*lane+SampleW+:SampleW]));
+          if (got_re != x_expect[out_vector][antenna][0] ||
+              got_im != x_expect[out_vector][antenna][1]) begin
+            if (x_errors < 10) begin
+              $error("vector %0d antenna %0d: x = (%0d, %0d), expected (%0d, %0d)", out_vector,
+                     antenna, got_re, got_im, x_expect[out_vector][antenna][0],
+                     x_expect[out_vector][antenna][1]);
+            end
+            x_errors++;
+          end
+          error_power += (real'(got_re) - x_float[out_vector][antenna][0]) ** 2 +
+              (real'(got_im) - x_float[out_vector][antenna][1]) ** 2;
+          reference_power += x_float[out_vector][antenna][0] ** 2 +
+              x_float[out_vector][antenna][1] ** 2;
+        end
+      end
+      if (out_beat.last != (out_beat_index == beats - 1)) begin
+        beat_errors++;
+      end
+      if (x_seen == 0 && out_beat_index == 0) first_out_cycle = cycle;
+      last_out_cycle = cycle;
+      if (out_beat_index == beats - 1) begin
+        out_beat_index = 0;
+        out_vector++;
+        x_seen++;
+      end else begin
+        out_beat_index++;
+      end
+    end
+  end
+
+  // Check the saturation count and the context release of each vector
+  always @(posedge clk) begin
+    if (rst_n && sat_valid) begin
+      if (int'(sat_count) != sat_expect[sat_seen]) begin
+        $error("vector %0d: %0d saturated samples, expected %0d", sat_seen, sat_count,
+               sat_expect[sat_seen]);
+        sat_errors++;
+      end
+      sat_total += int'(sat_count);
+      sat_seen++;
+    end
+    if (rst_n && release_valid) begin
+      int channel;
+      channel = (sat_seen - 1) / group;
+      if (!sat_valid || int'(release_ctx) != channel % NumContexts) begin
+        release_errors++;
+      end
+      released[channel]++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cases
+  // ---------------------------------------------------------------------------
+
+  int passed;
+  int failed;
+
+  task automatic check(bit ok, string what);
+    if (ok) begin
+      passed++;
+      $display("PASS %s", what);
+    end else begin
+      failed++;
+      $display("FAIL %s", what);
+    end
+  endtask
+
+  task automatic run_case(string dir, string name, bit random, real rate_limit, bit check_evm);
+    int  start;
+    int  expected_sat;
+    real evm_db;
+    load_case({dir, "/", name, ".txt"});
+    random_mode = random;
+    for (int channel = 0; channel < MaxChannels; channel++) begin
+      published[channel] = -1;
+      released[channel]  = 0;
+    end
+    x_seen = 0;
+    x_errors = 0;
+    beat_errors = 0;
+    sat_errors = 0;
+    release_errors = 0;
+    sat_seen = 0;
+    sat_total = 0;
+    vectors_in = 0;
+    out_beat_index = 0;
+    out_vector = 0;
+    error_power = 0.0;
+    reference_power = 0.0;
+    expected_sat = 0;
+    for (int vector = 0; vector < channels * group; vector++) begin
+      expected_sat += sat_expect[vector];
+    end
+    job = '0;
+    job.dir = DirDownlink;
+    job.layers = LayerCountW'(layers);
+    job.antennas = AntennaCountW'(antennas);
+    job.beta = 16'(beta);
+    @(negedge clk);
+    job_start = 1'b1;
+    @(negedge clk);
+    job_start = 1'b0;
+    start = cycle;
+    fork
+      publisher();
+      driver();
+    join_none
+    while ((x_seen < channels * group || sat_seen < channels * group) &&
+           cycle - start < TimeoutCycles) begin
+      @(negedge clk);
+    end
+    disable fork;
+    vec_valid   = 1'b0;
+    bcast_valid = 1'b0;
+    repeat (20) @(negedge clk);
+    evm_db = 10.0 * $log10(error_power / reference_power);
+    $display("case %s: N=%0d A=%0d, %0d vectors in, %0d out, %0d sample and %0d beat mismatches",
+             name, layers, antennas, vectors_in, x_seen, x_errors, beat_errors);
+    $display("case %s: %0d saturated samples (expected %0d), EVM %0.1f dB", name, sat_total,
+             expected_sat, evm_db);
+    check(x_seen == channels * group && x_errors == 0 && beat_errors == 0, {
+          name, " precoder samples"});
+    check(sat_seen == channels * group && sat_errors == 0 && sat_total == expected_sat, {
+          name, " saturation counts"});
+    check(release_errors == 0, {name, " context releases"});
+    if (check_evm) begin
+      check(evm_db <= EvmLimitDb, {name, " EVM against the floating-point precoder"});
+    end
+    if (rate_limit > 0.0) begin
+      real in_rate;
+      real out_rate;
+      in_rate  = real'(last_in_cycle - first_in_cycle + 1) / real'(channels * group);
+      out_rate = real'(last_out_cycle - first_out_cycle + 1) / real'(channels * group);
+      $display("case %s: %0.3f cycles per vector at the input, %0.3f at the output (limit %0.2f)",
+               name, in_rate, out_rate, rate_limit);
+      check(in_rate <= rate_limit && out_rate <= rate_limit, {name, " rate"});
+    end
+  endtask
+
+  initial begin
+    string dir;
+    string name;
+    int list;
+    if (!$value$plusargs("cases=%s", dir)) begin
+      $fatal(1, "tb_downlink: +cases=DIR is required");
+    end
+    job = '0;
+    job_start = 1'b0;
+    bcast_valid = 1'b0;
+    bcast = '0;
+    vec_valid = 1'b0;
+    vec = '0;
+    cycle = 0;
+    passed = 0;
+    failed = 0;
+    random_mode = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    list = $fopen({dir, "/dl_cases.txt"}, "r");
+    if (list == 0) begin
+      $fatal(1, "tb_downlink: no case list in %s", dir);
+    end
+    while ($fscanf(
+        list, "%s", name
+    ) == 1) begin
+      if (name == "dl_rate8") begin
+        // Rate run: no input gaps and no backpressure
+        run_case(dir, name, 1'b0, 4.4, 1'b1);
+      end else begin
+        run_case(dir, name, 1'b1, 0.0, name != "dl_sat");
+      end
+    end
+    $fclose(list);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,457 @@
+// MAC array and solver unit testbench
+
+module tb_linear;
+  import kur_pkg::*;
+
+  localparam int MaxChannels = 8;
+  localparam int MaxVectors = 600;
+  localparam int TimeoutCycles = 200000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Units under test
+  // ---------------------------------------------------------------------------
+
+  job_t job;
+  logic job_start;
+  logic bcast_valid;
+  ctx_bcast_t bcast;
+  logic h_rd_valid;
+  logic h_rd_ready;
+  h_rd_req_t h_rd;
+  logic h_data_valid;
+  logic [HRowW-1:0] h_data;
+  logic vec_valid;
+  logic vec_ready;
+  vec_beat_t vec;
+  logic bvec_valid;
+  logic bvec_ready;
+  bvec_t bvec;
+  logic zvec_valid;
+  logic zvec_ready;
+  zvec_t zvec;
+  logic wvec_ready;
+  logic wvec_valid;
+  wvec_t wvec;
+  logic sol_vec_ready;
+  logic dl_out_valid;
+  out_beat_t dl_out;
+  logic release_valid;
+  logic [CtxW-1:0] release_ctx;
+  logic sat_valid;
+  logic [5:0] sat_count;
+
+  kur_mac_array u_mac_array (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .job_i(job),
+      .job_start_i(job_start),
+      .bcast_valid_i(bcast_valid),
+      .bcast_i(bcast),
+      .h_rd_valid_o(h_rd_valid),
+      .h_rd_ready_i(h_rd_ready),
+      .h_rd_o(h_rd),
+      .h_data_valid_i(h_data_valid),
+      .h_data_i(h_data),
+      .vec_valid_i(vec_valid),
+      .vec_ready_o(vec_ready),
+      .vec_i(vec),
+      .bvec_valid_o(bvec_valid),
+      .bvec_ready_i(bvec_ready),
+      .bvec_o(bvec),
+      .wvec_valid_i(1'b0),
+      .wvec_ready_o(wvec_ready),
+      .wvec_i('0),
+      .out_valid_o(dl_out_valid),
+      .out_ready_i(1'b1),
+      .out_o(dl_out),
+      .release_valid_o(release_valid),
+      .release_ctx_o(release_ctx),
+      .sat_valid_o(sat_valid),
+      .sat_count_o(sat_count)
+  );
+
+  kur_trisolve u_trisolve (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .job_i(job),
+      .bcast_valid_i(bcast_valid),
+      .bcast_i(bcast),
+      .bvec_valid_i(bvec_valid),
+      .bvec_ready_o(bvec_ready),
+      .bvec_i(bvec),
+      .zvec_valid_o(zvec_valid),
+      .zvec_ready_i(zvec_ready),
+      .zvec_o(zvec),
+      .vec_valid_i(1'b0),
+      .vec_ready_o(sol_vec_ready),
+      .vec_i('0),
+      .wvec_valid_o(wvec_valid),
+      .wvec_ready_i(1'b1),
+      .wvec_o(wvec)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Case data
+  // ---------------------------------------------------------------------------
+
+  int layers;
+  int antennas;
+  int group;
+  int channels;
+  int exps[MaxChannels];
+  int perm[MaxChannels][MaxLayers];
+  int mods[MaxChannels][MaxLayers];
+  int inv_r[MaxChannels][MaxLayers];
+  int r_val[MaxChannels][MaxLayers][MaxLayers][2];
+  logic [HRowW-1:0] h_rows[MaxChannels][MaxAntennas];
+  logic [IngressDataW-1:0] y_beats[MaxVectors][2];
+  int b_expect[MaxVectors][MaxLayers][2];
+  int z_expect[MaxVectors][MaxLayers][2];
+
+  function automatic int read_int(int fd);
+    int value;
+    int count;
+    count = $fscanf(fd, "%d", value);
+    if (count != 1) begin
+      $fatal(1, "tb_linear: case file ended early");
+    end
+    return value;
+  endfunction
+
+  task automatic load_case(string path);
+    int fd;
+    int vector;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $fatal(1, "tb_linear: cannot open %s", path);
+    end
+    layers = read_int(fd);
+    antennas = read_int(fd);
+    group = read_int(fd);
+    channels = read_int(fd);
+    vector = 0;
+    for (int channel = 0; channel < channels; channel++) begin
+      exps[channel] = read_int(fd);
+      for (int level = 0; level < MaxLayers; level++) begin
+        perm[channel][level]  = read_int(fd);
+        mods[channel][level]  = read_int(fd);
+        inv_r[channel][level] = read_int(fd);
+        for (int u = 0; u < MaxLayers; u++) begin
+          r_val[channel][level][u][0] = read_int(fd);
+          r_val[channel][level][u][1] = read_int(fd);
+        end
+      end
+      for (int antenna = 0; antenna < antennas; antenna++) begin
+        for (int layer = 0; layer < MaxLayers; layer++) begin
+          h_rows[channel][antenna][ComplexW*layer+:SampleW] = SampleW'(read_int(fd));
+          h_rows[channel][antenna][ComplexW*layer+SampleW+:SampleW] = SampleW'(read_int(fd));
+        end
+      end
+      for (int index = 0; index < group; index++) begin
+        // Fill lanes past A with noise; the array must ignore them
+        for (int beat = 0; beat < 2; beat++) begin
+          for (int word = 0; word < IngressDataW / 32; word++) begin
+            y_beats[vector][beat][32*word+:32] = $urandom();
+          end
+        end
+        for (int antenna = 0; antenna < antennas; antenna++) begin
+          y_beats[vector][antenna/16][ComplexW*(antenna%16)+:SampleW] = SampleW'(read_int(fd));
+          y_beats[vector][antenna/16][ComplexW*(antenna%16)+SampleW+:SampleW] =
+              SampleW'(read_int(fd));
+        end
+        for (int level = 0; level < MaxLayers; level++) begin
+          b_expect[vector][level][0] = read_int(fd);
+          b_expect[vector][level][1] = read_int(fd);
+        end
+        for (int level = 0; level < MaxLayers; level++) begin
+          z_expect[vector][level][0] = read_int(fd);
+          z_expect[vector][level][1] = read_int(fd);
+        end
+        vector++;
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // H store model
+  // ---------------------------------------------------------------------------
+
+  logic [HRowW-1:0] h_store[NumContexts][MaxAntennas];
+  bit random_mode;
+  int ready_percent;
+
+  always_ff @(posedge clk) begin
+    h_data_valid <= h_rd_valid && h_rd_ready;
+    if (h_rd_valid && h_rd_ready) begin
+      h_data <= h_store[h_rd.ctx][h_rd.row];
+    end else begin
+      h_data <= 'x;
+    end
+    h_rd_ready <= !random_mode || ($urandom_range(99) < 60);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Publisher, driver and checkers
+  // ---------------------------------------------------------------------------
+
+  int published[MaxChannels];
+  int solved_count[MaxChannels];
+  int b_seen;
+  int z_seen;
+  int b_errors;
+  int z_errors;
+  int cycle;
+  int first_in_cycle;
+  int last_in_cycle;
+  int first_out_cycle;
+  int last_out_cycle;
+  int vectors_in;
+
+  always_ff @(posedge clk) cycle <= cycle + 1;
+
+  task automatic publish(int channel);
+    int ctx;
+    ctx = channel % NumContexts;
+    for (int antenna = 0; antenna < MaxAntennas; antenna++) begin
+      h_store[ctx][antenna] = (antenna < antennas) ? h_rows[channel][antenna] : HRowW'($urandom());
+    end
+    for (int level = 0; level < layers; level++) begin
+      @(negedge clk);
+      bcast_valid = 1'b1;
+      bcast = '0;
+      bcast.ctx = CtxW'(ctx);
+      bcast.level = LayerW'(level);
+      bcast.last = (level == layers - 1);
+      for (int u = 0; u < MaxLayers; u++) begin
+        bcast.r[u].re = RW'(r_val[channel][level][u][0]);
+        bcast.r[u].im = RW'(r_val[channel][level][u][1]);
+      end
+      bcast.inv_r = InvRW'(inv_r[channel][level]);
+      bcast.layer = LayerW'(perm[channel][level]);
+      bcast.mod = mod_e'(mods[channel][level]);
+      bcast.block_exp = BlockExpW'(exps[channel]);
+    end
+    @(negedge clk);
+    bcast_valid = 1'b0;
+    published[channel] = cycle;
+  endtask
+
+  // Publish each channel once the channel four before it has left the solver
+  task automatic publisher();
+    for (int channel = 0; channel < channels; channel++) begin
+      if (channel >= NumContexts) begin
+        while (solved_count[channel-NumContexts] < group) @(negedge clk);
+      end
+      repeat (random_mode ? $urandom_range(20) : 0) @(negedge clk);
+      publish(channel);
+    end
+  endtask
+
+  task automatic driver();
+    int beats;
+    beats = (antennas + 15) / 16;
+    for (int vector = 0; vector < channels * group; vector++) begin
+      int channel;
+      channel = vector / group;
+      while (published[channel] < 0 || cycle < published[channel] + 4) @(negedge clk);
+      for (int beat = 0; beat < beats; beat++) begin
+        if (random_mode) begin
+          repeat ($urandom_range(3) == 0 ? $urandom_range(4) : 0) @(negedge clk);
+        end
+        vec_valid = 1'b1;
+        vec.seq   = VecIdxW'(vector);
+        vec.ctx   = CtxW'(channel % NumContexts);
+        vec.first = (beat == 0);
+        vec.last  = (beat == beats - 1);
+        vec.data  = y_beats[vector][beat];
+        // Sample ready just before the edge that takes the beat
+        forever begin
+          bit taken;
+          #4;
+          taken = vec_ready;
+          @(negedge clk);
+          if (taken) break;
+        end
+        vec_valid = 1'b0;
+        if (vector == 0 && beat == 0) first_in_cycle = cycle;
+        last_in_cycle = cycle;
+      end
+      vectors_in++;
+    end
+    vec_valid = 1'b0;
+  endtask
+
+  always_ff @(posedge clk) begin
+    zvec_ready <= !random_mode || ($urandom_range(99) < ready_percent);
+  end
+
+  // Check b on the link between the two units
+  always @(posedge clk) begin
+    if (rst_n && bvec_valid && bvec_ready) begin
+      int vector;
+      vector = int'(bvec.seq);
+      if (vector != b_seen) begin
+        $error("b out of order: got vector %0d, expected %0d", vector, b_seen);
+        b_errors++;
+      end
+      for (int level = 0; level < MaxLayers; level++) begin
+        if (bvec.b[level].re != BW'(b_expect[vector][level][0]) ||
+            bvec.b[level].im != BW'(b_expect[vector][level][1])) begin
+          if (b_errors < 10) begin
+            $error("vector %0d level %0d: b = (%0d, %0d), expected (%0d, %0d)", vector, level,
+                   $signed(bvec.b[level].re), $signed(bvec.b[level].im),
+                   b_expect[vector][level][0], b_expect[vector][level][1]);
+          end
+          b_errors++;
+        end
+      end
+      b_seen++;
+    end
+  end
+
+  // Check z at the solver output
+  always @(posedge clk) begin
+    if (rst_n && zvec_valid && zvec_ready) begin
+      int vector;
+      vector = int'(zvec.seq);
+      if (vector != z_seen) begin
+        $error("z out of order: got vector %0d, expected %0d", vector, z_seen);
+        z_errors++;
+      end
+      if (int'(zvec.ctx) != (vector / group) % NumContexts) begin
+        $error("vector %0d: context %0d", vector, zvec.ctx);
+        z_errors++;
+      end
+      for (int level = 0; level < MaxLayers; level++) begin
+        if (zvec.z[level].re != ZW'(z_expect[vector][level][0]) ||
+            zvec.z[level].im != ZW'(z_expect[vector][level][1])) begin
+          if (z_errors < 10) begin
+            $error("vector %0d level %0d: z = (%0d, %0d), expected (%0d, %0d)", vector, level,
+                   $signed(zvec.z[level].re), $signed(zvec.z[level].im),
+                   z_expect[vector][level][0], z_expect[vector][level][1]);
+          end
+          z_errors++;
+        end
+      end
+      if (z_seen == 0) first_out_cycle = cycle;
+      last_out_cycle = cycle;
+      solved_count[vector/group]++;
+      z_seen++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cases
+  // ---------------------------------------------------------------------------
+
+  int passed;
+  int failed;
+
+  task automatic check(bit ok, string what);
+    if (ok) begin
+      passed++;
+      $display("PASS %s", what);
+    end else begin
+      failed++;
+      $display("FAIL %s", what);
+    end
+  endtask
+
+  task automatic run_case(string dir, string name, bit random, real rate_limit);
+    int start;
+    load_case({dir, "/", name, ".txt"});
+    random_mode   = random;
+    ready_percent = 70;
+    for (int channel = 0; channel < MaxChannels; channel++) begin
+      published[channel] = -1;
+      solved_count[channel] = 0;
+    end
+    b_seen = 0;
+    z_seen = 0;
+    b_errors = 0;
+    z_errors = 0;
+    vectors_in = 0;
+    job = '0;
+    job.dir = DirUplink;
+    job.layers = LayerCountW'(layers);
+    job.antennas = AntennaCountW'(antennas);
+    @(negedge clk);
+    job_start = 1'b1;
+    @(negedge clk);
+    job_start = 1'b0;
+    start = cycle;
+    fork
+      publisher();
+      driver();
+    join_none
+    while (z_seen < channels * group && cycle - start < TimeoutCycles) @(negedge clk);
+    disable fork;
+    vec_valid   = 1'b0;
+    bcast_valid = 1'b0;
+    repeat (20) @(negedge clk);
+    $display(
+        "case %s: N=%0d A=%0d, %0d vectors in, %0d b and %0d z checked, %0d b and %0d z mismatches",
+        name, layers, antennas, vectors_in, b_seen, z_seen, b_errors, z_errors);
+    check(b_seen == channels * group && b_errors == 0, {name, " matched filter"});
+    check(z_seen == channels * group && z_errors == 0, {name, " forward substitution"});
+    if (rate_limit > 0.0) begin
+      real in_rate;
+      real out_rate;
+      in_rate  = real'(last_in_cycle - first_in_cycle + 1) / real'(channels * group);
+      out_rate = real'(last_out_cycle - first_out_cycle + 1) / real'(channels * group);
+      $display("case %s: %0.3f cycles per vector at the input, %0.3f at the output (limit %0.2f)",
+               name, in_rate, out_rate, rate_limit);
+      check(in_rate <= rate_limit && out_rate <= rate_limit, {name, " rate"});
+    end
+  endtask
+
+  initial begin
+    string dir;
+    string name;
+    int list;
+    if (!$value$plusargs("cases=%s", dir)) begin
+      $fatal(1, "tb_linear: +cases=DIR is required");
+    end
+    job = '0;
+    job_start = 1'b0;
+    bcast_valid = 1'b0;
+    bcast = '0;
+    vec_valid = 1'b0;
+    vec = '0;
+    cycle = 0;
+    passed = 0;
+    failed = 0;
+    random_mode = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    list = $fopen({dir, "/cases.txt"}, "r");
+    if (list == 0) begin
+      $fatal(1, "tb_linear: no case list in %s", dir);
+    end
+    while ($fscanf(
+        list, "%s", name
+    ) == 1) begin
+      if (name.substr(0, 3) == "rate") begin
+        // Rate runs: no input gaps and no backpressure
+        if (name == "rate8") begin
+          run_case(dir, name, 1'b0, 4.0 + 0.01);
+        end else begin
+          run_case(dir, name, 1'b0, 2.0 + 0.01);
+        end
+      end else begin
+        run_case(dir, name, 1'b1, 0.0);
+      end
+    end
+    $fclose(list);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

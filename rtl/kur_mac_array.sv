@@ -1,0 +1,622 @@
+// Beamforming MAC array
+
+module kur_mac_array
+  import kur_pkg::*;
+#(
+    parameter cfg_t Cfg = DefaultCfg
+) (
+    input  logic                   clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // The reset also gates the assertions at the end of the module
+    input  logic                   rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the direction, layer and antenna counts and beta of the job are used
+    input  job_t                   job_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                   job_start_i,
+    input  logic                   bcast_valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the context, level, last, layer, modulation and exponent fields are used
+    input  ctx_bcast_t             bcast_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                   h_rd_valid_o,
+    input  logic                   h_rd_ready_i,
+    output h_rd_req_t              h_rd_o,
+    input  logic                   h_data_valid_i,
+    input  logic       [HRowW-1:0] h_data_i,
+    input  logic                   vec_valid_i,
+    output logic                   vec_ready_o,
+    input  vec_beat_t              vec_i,
+    output logic                   bvec_valid_o,
+    input  logic                   bvec_ready_i,
+    output bvec_t                  bvec_o,
+    input  logic                   wvec_valid_i,
+    output logic                   wvec_ready_o,
+    input  wvec_t                  wvec_i,
+    output logic                   out_valid_o,
+    input  logic                   out_ready_i,
+    output out_beat_t              out_o,
+    output logic                   release_valid_o,
+    output logic       [ CtxW-1:0] release_ctx_o,
+    output logic                   sat_valid_o,
+    output logic       [      5:0] sat_count_o
+);
+
+  localparam int unsigned Rows = MaxLayers;
+  localparam int unsigned Cols = Cfg.array_macs / Rows;
+  localparam int unsigned Phases = MaxAntennas / Cols;
+  localparam int unsigned PhaseW = $clog2(Phases);
+  localparam int unsigned HalfRows = Rows / 2;
+  localparam int unsigned BeatW = $clog2(MaxAntennas / AntennasPerBeat);
+
+  // Arithmetic widths; the multipliers take a 16-bit h and an operand of up
+  // to 24 bits, and uplink products fit in the lower 33 bits
+  localparam int unsigned ProdW = SampleW + WW + 1;
+  localparam int unsigned UlProdW = 2 * SampleW + 1;
+  localparam int unsigned PartW = UlProdW + 2;
+  localparam int unsigned LayerSumW = PartW + 2;
+  localparam int unsigned ColPartW = ProdW + 2;
+  localparam int unsigned ColSumW = ProdW + 3;
+  localparam int unsigned AccW = 44;
+
+  typedef struct packed {
+    logic signed [SampleW-1:0] im;
+    logic signed [SampleW-1:0] re;
+  } sample_t;
+
+  typedef struct packed {
+    logic signed [ProdW-1:0] re;
+    logic signed [ProdW-1:0] im;
+  } prod_t;
+
+  typedef struct packed {
+    logic signed [PartW-1:0] re;
+    logic signed [PartW-1:0] im;
+  } part_t;
+
+  typedef struct packed {
+    logic signed [LayerSumW-1:0] re;
+    logic signed [LayerSumW-1:0] im;
+  } layer_sum_t;
+
+  typedef struct packed {
+    logic signed [ColPartW-1:0] re;
+    logic signed [ColPartW-1:0] im;
+  } col_part_t;
+
+  typedef struct packed {
+    logic signed [ColSumW-1:0] re;
+    logic signed [ColSumW-1:0] im;
+  } col_sum_t;
+
+  typedef struct packed {
+    logic signed [AccW-1:0] re;
+    logic signed [AccW-1:0] im;
+  } acc_t;
+
+  logic en;
+  logic shape8;
+  logic [AntennaCountW-1:0] antennas;
+  logic [LayerCountW-1:0] layers;
+
+  // Job shape; a downlink job always uses eight rows
+  assign antennas = job_i.antennas;
+  assign layers   = job_i.layers;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shape8 <= 1'b1;
+    end else begin
+      shape8 <= (job_i.dir == DirDownlink) || (job_i.layers > LayerCountW'(HalfRows));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Context tables from the broadcast
+  // ---------------------------------------------------------------------------
+
+  logic [NumContexts-1:0][MaxLayers-1:0][LayerW-1:0] perm_q;
+  mod_e [NumContexts-1:0][MaxLayers-1:0] mod_q;
+  logic [NumContexts-1:0][BlockExpW-1:0] exp_q;
+
+  // Capture permutation, modulation and exponent
+  always_ff @(posedge clk_i) begin
+    if (bcast_valid_i) begin
+      perm_q[bcast_i.ctx][bcast_i.level] <= bcast_i.layer;
+      mod_q[bcast_i.ctx][bcast_i.level]  <= bcast_i.mod;
+      exp_q[bcast_i.ctx]                 <= bcast_i.block_exp;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Weight banks
+  // ---------------------------------------------------------------------------
+
+  logic [CtxW-1:0] lookup_ctx;
+  logic bank_hit;
+  logic issue_bank;
+  logic issue;
+  logic s1_valid;
+  logic s1_bank;
+  logic [PhaseW-1:0] s1_phase;
+  logic [Rows-1:0][Cols-1:0][ComplexW-1:0] weight;
+
+  kur_mac_bank #(
+      .Cfg(Cfg)
+  ) u_bank (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .job_start_i(job_start_i),
+      .antennas_i(antennas),
+      .shape8_i(shape8),
+      .publish_i(bcast_valid_i && bcast_i.last),
+      .publish_ctx_i(bcast_i.ctx),
+      .h_rd_valid_o(h_rd_valid_o),
+      .h_rd_ready_i(h_rd_ready_i),
+      .h_rd_o(h_rd_o),
+      .h_data_valid_i(h_data_valid_i),
+      .h_data_i(h_data_i),
+      .lookup_ctx_i(lookup_ctx),
+      .lookup_hit_o(bank_hit),
+      .lookup_bank_o(issue_bank),
+      .issue_i(issue),
+      .issue_bank_i(issue_bank),
+      .read_valid_i(s1_valid),
+      .read_bank_i(s1_bank),
+      .read_phase_i(s1_phase),
+      .weight_o(weight)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Downlink input: w into layer order
+  // ---------------------------------------------------------------------------
+
+  logic dl_valid_q;
+  logic [VecIdxW-1:0] dl_seq_q;
+  logic [CtxW-1:0] dl_ctx_q;
+  w_cplx_t [Rows-1:0] dl_w_q;
+  logic [PhaseW-1:0] dl_beat_q;
+  logic dl_last_beat;
+  logic dl_issue;
+  logic ul_issue;
+
+  assign dl_last_beat = (AntennaCountW'({dl_beat_q, 3'b000}) + AntennaCountW'(Cols)) >= antennas;
+  assign wvec_ready_o = !dl_valid_q || (dl_issue && dl_last_beat);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dl_valid_q <= 1'b0;
+      dl_beat_q  <= '0;
+    end else if (job_start_i) begin
+      dl_valid_q <= 1'b0;
+      dl_beat_q  <= '0;
+    end else if (wvec_valid_i && wvec_ready_o) begin
+      dl_valid_q <= 1'b1;
+      dl_beat_q  <= '0;
+    end else if (dl_issue) begin
+      dl_valid_q <= !dl_last_beat;
+      dl_beat_q  <= dl_beat_q + 1'b1;
+    end
+  end
+
+  // Row l takes w of the level whose layer is l
+  always_ff @(posedge clk_i) begin
+    if (wvec_valid_i && wvec_ready_o) begin
+      dl_seq_q <= wvec_i.seq;
+      dl_ctx_q <= wvec_i.ctx;
+      for (int row = 0; row < Rows; row++) begin
+        automatic w_cplx_t w = '0;
+        for (int level = 0; level < MaxLayers; level++) begin
+          if ((LayerCountW'(level) < layers) && (perm_q[wvec_i.ctx][level] == LayerW'(row))) begin
+            w = wvec_i.w[level];
+          end
+        end
+        dl_w_q[row] <= w;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue
+  // ---------------------------------------------------------------------------
+
+  logic [BeatW-1:0] beat_q;
+  logic half_q;
+  logic [AntennaCountW-1:0] beat_base;
+  logic [AntennaCountW-1:0] beat_antennas;
+  logic two_halves;
+  logic beat_done;
+
+  assign beat_base = AntennaCountW'({beat_q, 4'b0000});
+  assign beat_antennas = antennas - beat_base;
+  assign two_halves = shape8 && (beat_antennas > AntennaCountW'(Cols));
+
+  // Uplink beats go first; a job never mixes the two directions
+  assign lookup_ctx = vec_valid_i ? vec_i.ctx : dl_ctx_q;
+  assign ul_issue = en && vec_valid_i && bank_hit;
+  assign dl_issue = en && !vec_valid_i && dl_valid_q && bank_hit;
+  assign issue = ul_issue || dl_issue;
+  assign beat_done = ul_issue && (!two_halves || half_q);
+  assign vec_ready_o = beat_done;
+
+  // Beat and half counters
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q <= '0;
+      half_q <= 1'b0;
+    end else if (job_start_i) begin
+      beat_q <= '0;
+      half_q <= 1'b0;
+    end else if (ul_issue) begin
+      if (beat_done) begin
+        half_q <= 1'b0;
+        beat_q <= vec_i.last ? '0 : beat_q + 1'b1;
+      end else begin
+        half_q <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: operands
+  // ---------------------------------------------------------------------------
+
+  logic s1_dl;
+  logic s1_first;
+  logic s1_last;
+  logic [CtxW-1:0] s1_ctx;
+  logic [VecIdxW-1:0] s1_seq;
+  sample_t [1:0][Cols-1:0] s1_y;
+  w_cplx_t [Rows-1:0] s1_w;
+  logic [Cols-1:0] s1_keep;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid <= 1'b0;
+    end else if (job_start_i) begin
+      s1_valid <= 1'b0;
+    end else if (en) begin
+      s1_valid <= issue;
+    end
+  end
+
+  // Select uplink lanes for this cycle and drop antennas at or past A
+  always_ff @(posedge clk_i) begin
+    if (ul_issue) begin
+      s1_dl    <= 1'b0;
+      s1_first <= vec_i.first && !half_q;
+      s1_last  <= vec_i.last && beat_done;
+      s1_bank  <= issue_bank;
+      s1_phase <= shape8 ? PhaseW'({beat_q, half_q}) : PhaseW'(beat_q);
+      s1_ctx   <= vec_i.ctx;
+      s1_seq   <= vec_i.seq;
+      s1_keep  <= '1;
+      for (int half = 0; half < 2; half++) begin
+        for (int col = 0; col < Cols; col++) begin
+          automatic int unsigned lane;
+          automatic logic [AntennaCountW-1:0] antenna;
+          if (shape8) begin
+            lane = Cols * 32'(half_q) + col;
+          end else begin
+            lane = Cols * half + col;
+          end
+          antenna = beat_base + AntennaCountW'(lane);
+          if (antenna < antennas) begin
+            s1_y[half][col] <= vec_i.data[ComplexW*lane+:ComplexW];
+          end else begin
+            s1_y[half][col] <= '0;
+          end
+        end
+      end
+    end else if (dl_issue) begin
+      s1_dl    <= 1'b1;
+      s1_first <= (dl_beat_q == '0);
+      s1_last  <= dl_last_beat;
+      s1_bank  <= issue_bank;
+      s1_phase <= dl_beat_q;
+      s1_ctx   <= dl_ctx_q;
+      s1_seq   <= dl_seq_q;
+      s1_w     <= dl_w_q;
+      for (int col = 0; col < Cols; col++) begin
+        s1_keep[col] <= (AntennaCountW'({dl_beat_q, 3'b000}) + AntennaCountW'(col)) < antennas;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: products, conj(h) y in uplink and h w in downlink
+  // ---------------------------------------------------------------------------
+
+  logic s2_valid;
+  logic s2_dl;
+  logic s2_first;
+  logic s2_last;
+  logic [CtxW-1:0] s2_ctx;
+  logic [VecIdxW-1:0] s2_seq;
+  logic [Cols-1:0] s2_keep;
+  prod_t [Rows-1:0][Cols-1:0] s2_prod;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid <= 1'b0;
+    end else if (job_start_i) begin
+      s2_valid <= 1'b0;
+    end else if (en) begin
+      s2_valid <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en && s1_valid) begin
+      s2_dl    <= s1_dl;
+      s2_first <= s1_first;
+      s2_last  <= s1_last;
+      s2_ctx   <= s1_ctx;
+      s2_seq   <= s1_seq;
+      s2_keep  <= s1_keep;
+      for (int row = 0; row < Rows; row++) begin
+        for (int col = 0; col < Cols; col++) begin
+          automatic sample_t h = weight[row][col];
+          automatic logic signed [WW-1:0] op_re;
+          automatic logic signed [WW-1:0] op_im;
+          automatic logic signed [ProdW-1:0] rr;
+          automatic logic signed [ProdW-1:0] ii;
+          automatic logic signed [ProdW-1:0] ri;
+          automatic logic signed [ProdW-1:0] ir;
+          if (s1_dl) begin
+            op_re = s1_w[row].re;
+            op_im = s1_w[row].im;
+          end else begin
+            op_re = WW'(s1_y[row/HalfRows][col].re);
+            op_im = WW'(s1_y[row/HalfRows][col].im);
+          end
+          rr = ProdW'(h.re * op_re);
+          ii = ProdW'(h.im * op_im);
+          ri = ProdW'(h.re * op_im);
+          ir = ProdW'(h.im * op_re);
+          s2_prod[row][col].re <= s1_dl ? rr - ii : rr + ii;
+          s2_prod[row][col].im <= s1_dl ? ri + ir : ri - ir;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: partial sums, over four antennas per row or four layers per column
+  // ---------------------------------------------------------------------------
+
+  logic s3_valid;
+  logic s3_dl;
+  logic s3_first;
+  logic s3_last;
+  logic [CtxW-1:0] s3_ctx;
+  logic [VecIdxW-1:0] s3_seq;
+  logic [Cols-1:0] s3_keep;
+  part_t [Rows-1:0][1:0] s3_part;
+  col_part_t [Cols-1:0][1:0] s3_col;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid <= 1'b0;
+    end else if (job_start_i) begin
+      s3_valid <= 1'b0;
+    end else if (en) begin
+      s3_valid <= s2_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en && s2_valid) begin
+      s3_dl    <= s2_dl;
+      s3_first <= s2_first;
+      s3_last  <= s2_last;
+      s3_ctx   <= s2_ctx;
+      s3_seq   <= s2_seq;
+      s3_keep  <= s2_keep;
+      for (int row = 0; row < Rows; row++) begin
+        for (int group = 0; group < 2; group++) begin
+          automatic logic signed [PartW-1:0] sum_re = '0;
+          automatic logic signed [PartW-1:0] sum_im = '0;
+          for (int col = 0; col < Cols / 2; col++) begin
+            sum_re = sum_re + PartW'($signed(s2_prod[row][Cols/2*group+col].re[UlProdW-1:0]));
+            sum_im = sum_im + PartW'($signed(s2_prod[row][Cols/2*group+col].im[UlProdW-1:0]));
+          end
+          s3_part[row][group].re <= sum_re;
+          s3_part[row][group].im <= sum_im;
+        end
+      end
+      for (int col = 0; col < Cols; col++) begin
+        for (int group = 0; group < 2; group++) begin
+          automatic logic signed [ColPartW-1:0] sum_re = '0;
+          automatic logic signed [ColPartW-1:0] sum_im = '0;
+          for (int row = 0; row < Rows / 2; row++) begin
+            sum_re = sum_re + ColPartW'(s2_prod[Rows/2*group+row][col].re);
+            sum_im = sum_im + ColPartW'(s2_prod[Rows/2*group+row][col].im);
+          end
+          s3_col[col][group].re <= sum_re;
+          s3_col[col][group].im <= sum_im;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: layer sums and antenna sums
+  // ---------------------------------------------------------------------------
+
+  logic s4_valid;
+  logic s4_dl;
+  logic s4_first;
+  logic s4_last;
+  logic [CtxW-1:0] s4_ctx;
+  logic [VecIdxW-1:0] s4_seq;
+  logic [Cols-1:0] s4_keep;
+  layer_sum_t [Rows-1:0] s4_sum;
+  col_sum_t [Cols-1:0] s4_col;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_valid <= 1'b0;
+    end else if (job_start_i) begin
+      s4_valid <= 1'b0;
+    end else if (en) begin
+      s4_valid <= s3_valid;
+    end
+  end
+
+  // With four or fewer uplink layers the upper rows hold the second antenna
+  // half
+  always_ff @(posedge clk_i) begin
+    if (en && s3_valid) begin
+      s4_dl    <= s3_dl;
+      s4_first <= s3_first;
+      s4_last  <= s3_last;
+      s4_ctx   <= s3_ctx;
+      s4_seq   <= s3_seq;
+      s4_keep  <= s3_keep;
+      for (int row = 0; row < Rows; row++) begin
+        automatic logic signed [LayerSumW-1:0] sum_re;
+        automatic logic signed [LayerSumW-1:0] sum_im;
+        sum_re = LayerSumW'(s3_part[row][0].re) + LayerSumW'(s3_part[row][1].re);
+        sum_im = LayerSumW'(s3_part[row][0].im) + LayerSumW'(s3_part[row][1].im);
+        if (!shape8) begin
+          if (row < HalfRows) begin
+            sum_re = sum_re + LayerSumW'(s3_part[row+HalfRows][0].re) +
+                LayerSumW'(s3_part[row+HalfRows][1].re);
+            sum_im = sum_im + LayerSumW'(s3_part[row+HalfRows][0].im) +
+                LayerSumW'(s3_part[row+HalfRows][1].im);
+          end else begin
+            sum_re = '0;
+            sum_im = '0;
+          end
+        end
+        s4_sum[row].re <= sum_re;
+        s4_sum[row].im <= sum_im;
+      end
+      for (int col = 0; col < Cols; col++) begin
+        s4_col[col].re <= ColSumW'(s3_col[col][0].re) + ColSumW'(s3_col[col][1].re);
+        s4_col[col].im <= ColSumW'(s3_col[col][0].im) + ColSumW'(s3_col[col][1].im);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 5: accumulate an uplink vector, or pass a downlink beat
+  // ---------------------------------------------------------------------------
+
+  logic s5_done;
+  logic s5_dl;
+  logic s5_first;
+  logic s5_last;
+  logic [CtxW-1:0] s5_ctx;
+  logic [VecIdxW-1:0] s5_seq;
+  logic [Cols-1:0] s5_keep;
+  acc_t [Rows-1:0] s5_acc;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s5_done <= 1'b0;
+    end else if (job_start_i) begin
+      s5_done <= 1'b0;
+    end else if (en) begin
+      s5_done <= s4_valid && (s4_dl || s4_last);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en && s4_valid) begin
+      s5_dl    <= s4_dl;
+      s5_first <= s4_first;
+      s5_last  <= s4_last;
+      s5_ctx   <= s4_ctx;
+      s5_seq   <= s4_seq;
+      s5_keep  <= s4_keep;
+      for (int row = 0; row < Rows; row++) begin
+        if (s4_dl) begin
+          s5_acc[row].re <= AccW'(s4_col[row].re);
+          s5_acc[row].im <= AccW'(s4_col[row].im);
+        end else if (s4_first) begin
+          s5_acc[row].re <= AccW'(s4_sum[row].re);
+          s5_acc[row].im <= AccW'(s4_sum[row].im);
+        end else begin
+          s5_acc[row].re <= s5_acc[row].re + AccW'(s4_sum[row].re);
+          s5_acc[row].im <= s5_acc[row].im + AccW'(s4_sum[row].im);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stages 6 to 9: scale, round, saturate and queue
+  // ---------------------------------------------------------------------------
+
+  kur_mac_output #(
+      .Cfg (Cfg),
+      .AccW(AccW)
+  ) u_output (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .job_start_i(job_start_i),
+      .layers_i(layers),
+      .beta_i(job_i.beta),
+      .perm_i(perm_q),
+      .mod_i(mod_q),
+      .exp_i(exp_q),
+      .en_o(en),
+      .in_valid_i(s5_done),
+      .in_downlink_i(s5_dl),
+      .in_first_i(s5_first),
+      .in_last_i(s5_last),
+      .in_keep_i(s5_keep),
+      .in_ctx_i(s5_ctx),
+      .in_seq_i(s5_seq),
+      .in_acc_i(s5_acc),
+      .bvec_valid_o(bvec_valid_o),
+      .bvec_ready_i(bvec_ready_i),
+      .bvec_o(bvec_o),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_o(out_o),
+      .release_valid_o(release_valid_o),
+      .release_ctx_o(release_ctx_o),
+      .sat_valid_o(sat_valid_o),
+      .sat_count_o(sat_count_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (Cfg.array_macs == Rows * Cols && Cols == 8)
+    else $fatal(1, "kur_mac_array: the array is built for 64 MACs in 8 rows");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   vec_valid_i && !vec_ready_o |=> vec_valid_i && $stable(
+      vec_i
+  ))
+  else $error("kur_mac_array: vector beat changed while stalled");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   wvec_valid_i && !wvec_ready_o |=> wvec_valid_i && $stable(
+      wvec_i
+  ))
+  else $error("kur_mac_array: weight vector changed while stalled");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   vec_valid_i && vec_ready_o && (beat_q == '0) |-> vec_i.first)
+  else $error("kur_mac_array: first beat flag out of step");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   vec_valid_i && vec_ready_o |->
+                   (vec_i.last == (beat_base + AntennaCountW'(AntennasPerBeat) >= antennas)))
+  else $error("kur_mac_array: last beat flag out of step");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(vec_valid_i && dl_valid_q))
+  else $error("kur_mac_array: uplink and downlink vectors at once");
+`endif
+
+endmodule

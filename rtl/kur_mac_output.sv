@@ -1,0 +1,419 @@
+// MAC array scaling, rounding and output queues
+
+module kur_mac_output
+  import kur_pkg::*;
+#(
+    parameter cfg_t Cfg = DefaultCfg,
+    parameter int unsigned AccW = 44,
+    localparam int unsigned Lanes = Cfg.array_macs / MaxLayers
+) (
+    input  logic                                                   clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // The reset also gates the assertions at the end of the module
+    input  logic                                                   rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  logic                                                   job_start_i,
+    input  logic      [LayerCountW-1:0]                            layers_i,
+    input  logic      [           15:0]                            beta_i,
+    input  logic      [NumContexts-1:0][MaxLayers-1:0][LayerW-1:0] perm_i,
+    input  mod_e      [NumContexts-1:0][MaxLayers-1:0]             mod_i,
+    input  logic      [NumContexts-1:0][BlockExpW-1:0]             exp_i,
+    output logic                                                   en_o,
+    input  logic                                                   in_valid_i,
+    input  logic                                                   in_downlink_i,
+    input  logic                                                   in_first_i,
+    input  logic                                                   in_last_i,
+    input  logic      [      Lanes-1:0]                            in_keep_i,
+    input  logic      [       CtxW-1:0]                            in_ctx_i,
+    input  logic      [    VecIdxW-1:0]                            in_seq_i,
+    input  logic      [  MaxLayers-1:0][   2*AccW-1:0]             in_acc_i,
+    output logic                                                   bvec_valid_o,
+    input  logic                                                   bvec_ready_i,
+    output bvec_t                                                  bvec_o,
+    output logic                                                   out_valid_o,
+    input  logic                                                   out_ready_i,
+    output out_beat_t                                              out_o,
+    output logic                                                   release_valid_o,
+    output logic      [       CtxW-1:0]                            release_ctx_o,
+    output logic                                                   sat_valid_o,
+    output logic      [            5:0]                            sat_count_o
+);
+
+  localparam int unsigned DScaleW = 16;
+  localparam int unsigned ScaledW = AccW + DScaleW;
+  localparam int unsigned ShiftPadW = 34;
+  localparam int unsigned ShiftW = ScaledW + ShiftPadW;
+  localparam int unsigned RoundW = BW + 3;
+  localparam int unsigned ShamtW = 7;
+  localparam int unsigned SatCountW = 6;
+
+  typedef struct packed {
+    logic signed [AccW-1:0] re;
+    logic signed [AccW-1:0] im;
+  } acc_t;
+
+  typedef struct packed {
+    logic signed [ScaledW-1:0] re;
+    logic signed [ScaledW-1:0] im;
+  } scaled_t;
+
+  typedef struct packed {
+    logic signed [RoundW-1:0] re;
+    logic signed [RoundW-1:0] im;
+  } round_t;
+
+  typedef struct packed {
+    out_beat_t beat;
+    logic [CtxW-1:0] ctx;
+    logic [SatCountW-1:0] saturated;
+  } dl_entry_t;
+
+  // Constellation scale d, unsigned Q1.16
+  function automatic logic [DScaleW-1:0] constellation_scale(mod_e mod);
+    unique case (mod)
+      ModQpsk:  return 16'd46341;
+      Mod16Qam: return 16'd20724;
+      Mod64Qam: return 16'd10112;
+      default:  return 16'd5026;
+    endcase
+  endfunction
+
+  localparam logic signed [ShiftW-1:0] HalfMax = ShiftW'(64'sd8589934591);
+  localparam logic signed [ShiftW-1:0] HalfMin = -ShiftW'(64'sd8589934592);
+  localparam logic signed [RoundW-1:0] BMax = RoundW'(64'sd2147483647);
+  localparam logic signed [RoundW-1:0] BMin = -RoundW'(64'sd2147483648);
+  localparam logic signed [RoundW-1:0] XMax = RoundW'(64'sd32767);
+  localparam logic signed [RoundW-1:0] XMin = -RoundW'(64'sd32768);
+
+  // Clamp the shifted value; anything past this range saturates anyway
+  function automatic logic signed [RoundW-1:0] clamp_half(logic signed [ShiftW-1:0] value);
+    if (value > HalfMax) begin
+      return RoundW'(HalfMax);
+    end else if (value < HalfMin) begin
+      return RoundW'(HalfMin);
+    end
+    return RoundW'(value);
+  endfunction
+
+  // Drop the last fraction bit with rounding, then saturate to 32 bits
+  function automatic logic signed [BW-1:0] round_sat_b(logic signed [RoundW-1:0] value);
+    logic signed [RoundW-1:0] rounded;
+    rounded = (value + RoundW'(1)) >>> 1;
+    if (rounded > BMax) begin
+      return BW'(BMax);
+    end else if (rounded < BMin) begin
+      return BW'(BMin);
+    end
+    return BW'(rounded);
+  endfunction
+
+  // The same rounding, saturated to a 16-bit sample, with a clamp flag
+  function automatic logic [SampleW:0] round_sat_x(logic signed [RoundW-1:0] value);
+    logic signed [RoundW-1:0] rounded;
+    rounded = (value + RoundW'(1)) >>> 1;
+    if (rounded > XMax) begin
+      return {1'b1, SampleW'(XMax)};
+    end else if (rounded < XMin) begin
+      return {1'b1, SampleW'(XMin)};
+    end
+    return {1'b0, SampleW'(rounded)};
+  endfunction
+
+  logic en;
+  logic bfifo_ready;
+  logic dfifo_ready;
+  acc_t [MaxLayers-1:0] in_acc;
+
+  assign in_acc = in_acc_i;
+
+  // The array advances only while both output queues have room, so the stall
+  // comes from registers
+  assign en = bfifo_ready && dfifo_ready;
+  assign en_o = en;
+
+  // ---------------------------------------------------------------------------
+  // Stage 6: tree order and scales
+  // ---------------------------------------------------------------------------
+
+  logic s6_valid;
+  logic s6_dl;
+  logic s6_first;
+  logic s6_last;
+  logic [Lanes-1:0] s6_keep;
+  logic [CtxW-1:0] s6_ctx;
+  logic [VecIdxW-1:0] s6_seq;
+  acc_t [MaxLayers-1:0] s6_acc;
+  logic [MaxLayers-1:0][DScaleW-1:0] s6_scale;
+  logic [ShamtW-1:0] s6_shamt;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s6_valid <= 1'b0;
+    end else if (job_start_i) begin
+      s6_valid <= 1'b0;
+    end else if (en) begin
+      s6_valid <= in_valid_i;
+    end
+  end
+
+  // Shift by 2 exp - 1 in uplink and 2 exp - 5 in downlink, offset so the
+  // amount is never negative
+  always_ff @(posedge clk_i) begin
+    if (en && in_valid_i) begin
+      automatic logic signed [ShamtW:0] amount;
+      amount = (ShamtW + 1)'($signed(exp_i[in_ctx_i])) * 2 + (ShamtW + 1)'(ShiftPadW - 1) -
+          (in_downlink_i ? (ShamtW + 1)'(4) : '0);
+      s6_shamt <= (amount < 0) ? '0 : amount[ShamtW-1:0];
+      s6_dl    <= in_downlink_i;
+      s6_first <= in_first_i;
+      s6_last  <= in_last_i;
+      s6_keep  <= in_keep_i;
+      s6_ctx   <= in_ctx_i;
+      s6_seq   <= in_seq_i;
+      for (int level = 0; level < MaxLayers; level++) begin
+        if (in_downlink_i) begin
+          s6_acc[level]   <= in_acc[level];
+          s6_scale[level] <= beta_i;
+        end else if (LayerCountW'(level) < layers_i) begin
+          s6_acc[level]   <= in_acc[perm_i[in_ctx_i][level]];
+          s6_scale[level] <= constellation_scale(mod_i[in_ctx_i][level]);
+        end else begin
+          s6_acc[level]   <= '0;
+          s6_scale[level] <= '0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 7: scale by d or beta
+  // ---------------------------------------------------------------------------
+
+  logic s7_valid;
+  logic s7_dl;
+  logic s7_first;
+  logic s7_last;
+  logic [Lanes-1:0] s7_keep;
+  logic [CtxW-1:0] s7_ctx;
+  logic [VecIdxW-1:0] s7_seq;
+  scaled_t [MaxLayers-1:0] s7_scaled;
+  logic [ShamtW-1:0] s7_shamt;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s7_valid <= 1'b0;
+    end else if (job_start_i) begin
+      s7_valid <= 1'b0;
+    end else if (en) begin
+      s7_valid <= s6_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en && s6_valid) begin
+      s7_dl    <= s6_dl;
+      s7_first <= s6_first;
+      s7_last  <= s6_last;
+      s7_keep  <= s6_keep;
+      s7_ctx   <= s6_ctx;
+      s7_seq   <= s6_seq;
+      s7_shamt <= s6_shamt;
+      for (int level = 0; level < MaxLayers; level++) begin
+        automatic logic signed [DScaleW:0] scale = {1'b0, s6_scale[level]};
+        s7_scaled[level].re <= ScaledW'(s6_acc[level].re * scale);
+        s7_scaled[level].im <= ScaledW'(s6_acc[level].im * scale);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 8: exponent shift
+  // ---------------------------------------------------------------------------
+
+  logic s8_valid;
+  logic s8_dl;
+  logic s8_first;
+  logic s8_last;
+  logic [Lanes-1:0] s8_keep;
+  logic [CtxW-1:0] s8_ctx;
+  logic [VecIdxW-1:0] s8_seq;
+  round_t [MaxLayers-1:0] s8_half;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s8_valid <= 1'b0;
+    end else if (job_start_i) begin
+      s8_valid <= 1'b0;
+    end else if (en) begin
+      s8_valid <= s7_valid;
+    end
+  end
+
+  // Keep one fraction bit for the rounding step; clamping here cannot change
+  // the saturated result
+  always_ff @(posedge clk_i) begin
+    if (en && s7_valid) begin
+      s8_dl    <= s7_dl;
+      s8_first <= s7_first;
+      s8_last  <= s7_last;
+      s8_keep  <= s7_keep;
+      s8_ctx   <= s7_ctx;
+      s8_seq   <= s7_seq;
+      for (int level = 0; level < MaxLayers; level++) begin
+        automatic logic signed [ShiftW-1:0] wide_re = {s7_scaled[level].re, ShiftPadW'(0)};
+        automatic logic signed [ShiftW-1:0] wide_im = {s7_scaled[level].im, ShiftPadW'(0)};
+        s8_half[level].re <= clamp_half(wide_re >>> s7_shamt);
+        s8_half[level].im <= clamp_half(wide_im >>> s7_shamt);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 9: round and saturate
+  // ---------------------------------------------------------------------------
+
+  logic s9_ul_valid;
+  logic s9_dl_valid;
+  bvec_t s9_bvec;
+  dl_entry_t s9_dl;
+  logic [SatCountW-1:0] sat_running_q;
+  logic [SatCountW-1:0] beat_saturated;
+  logic [SatCountW-1:0] vector_saturated;
+
+  logic [Lanes-1:0][SampleW:0] x_re;
+  logic [Lanes-1:0][SampleW:0] x_im;
+
+  // Round the samples and count clamped ones of the kept lanes
+  always_comb begin
+    beat_saturated = '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      x_re[lane] = round_sat_x(s8_half[lane].re);
+      x_im[lane] = round_sat_x(s8_half[lane].im);
+      if (s8_keep[lane] && (x_re[lane][SampleW] || x_im[lane][SampleW])) begin
+        beat_saturated = beat_saturated + 1'b1;
+      end
+    end
+  end
+
+  assign vector_saturated = (s8_first ? '0 : sat_running_q) + beat_saturated;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s9_ul_valid   <= 1'b0;
+      s9_dl_valid   <= 1'b0;
+      sat_running_q <= '0;
+    end else if (job_start_i) begin
+      s9_ul_valid   <= 1'b0;
+      s9_dl_valid   <= 1'b0;
+      sat_running_q <= '0;
+    end else if (en) begin
+      s9_ul_valid <= s8_valid && !s8_dl;
+      s9_dl_valid <= s8_valid && s8_dl;
+      if (s8_valid && s8_dl) begin
+        sat_running_q <= vector_saturated;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en && s8_valid) begin
+      s9_bvec.seq <= s8_seq;
+      s9_bvec.ctx <= s8_ctx;
+      for (int level = 0; level < MaxLayers; level++) begin
+        s9_bvec.b[level].re <= round_sat_b(s8_half[level].re);
+        s9_bvec.b[level].im <= round_sat_b(s8_half[level].im);
+      end
+      s9_dl.ctx <= s8_ctx;
+      s9_dl.saturated <= vector_saturated;
+      s9_dl.beat.last <= s8_last;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        s9_dl.beat.keep[4*lane+:4] <= {4{s8_keep[lane]}};
+        s9_dl.beat.data[ComplexW*lane+:ComplexW] <=
+            s8_keep[lane] ? {x_im[lane][SampleW-1:0], x_re[lane][SampleW-1:0]} : '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output queues
+  // ---------------------------------------------------------------------------
+
+  dl_entry_t dfifo_out;
+
+  kur_fifo #(
+      .type_t(bvec_t),
+      .Depth (2)
+  ) u_bvec_fifo (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(job_start_i),
+      .in_valid_i(s9_ul_valid),
+      .in_ready_o(bfifo_ready),
+      .in_i(s9_bvec),
+      .out_valid_o(bvec_valid_o),
+      .out_ready_i(bvec_ready_i),
+      .out_o(bvec_o)
+  );
+
+  kur_fifo #(
+      .type_t(dl_entry_t),
+      .Depth (2)
+  ) u_out_fifo (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .flush_i(job_start_i),
+      .in_valid_i(s9_dl_valid),
+      .in_ready_o(dfifo_ready),
+      .in_i(s9_dl),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_o(dfifo_out)
+  );
+
+  assign out_o = dfifo_out.beat;
+
+  // Release the context and report the count once the last beat has left
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_valid_o <= 1'b0;
+      release_ctx_o   <= '0;
+      sat_valid_o     <= 1'b0;
+      sat_count_o     <= '0;
+    end else begin
+      release_valid_o <= out_valid_o && out_ready_i && dfifo_out.beat.last && !job_start_i;
+      sat_valid_o     <= out_valid_o && out_ready_i && dfifo_out.beat.last && !job_start_i;
+      if (out_valid_o && out_ready_i && dfifo_out.beat.last) begin
+        release_ctx_o <= dfifo_out.ctx;
+        sat_count_o   <= dfifo_out.saturated;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (Lanes == MaxLayers && SatCountW >= $clog2(MaxAntennas + 1))
+    else $fatal(1, "kur_mac_output: built for eight lanes and 32 antennas");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s9_ul_valid && en |-> bfifo_ready)
+  else $error("kur_mac_output: uplink queue overflow");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s9_dl_valid && en |-> dfifo_ready)
+  else $error("kur_mac_output: downlink queue overflow");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   out_valid_o && !out_ready_i && !job_start_i |=> out_valid_o && $stable(
+      out_o
+  ))
+  else $error("kur_mac_output: output beat changed while stalled");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s8_valid && s8_dl && s8_first |-> s8_keep[0])
+  else $error("kur_mac_output: downlink beat without antennas");
+`endif
+
+endmodule
