@@ -121,7 +121,12 @@ module kur_gram_chol
     end
   end
 
-  assign start_ready_o = active_q && (state_q == StIdle) && !const_busy && !job_start_i;
+  logic publish_end_q;
+
+  // Take the next channel only once the previous done is out, because done
+  // carries no context and the context store pairs it with the last start
+  assign start_ready_o = active_q && (state_q == StIdle) && !const_busy && !job_start_i
+                       && !publish_end_q;
 
   // ---------------------------------------------------------------------------
   // Row reads
@@ -679,7 +684,6 @@ module kur_gram_chol
   // ---------------------------------------------------------------------------
 
   ctx_bcast_t beat;
-  logic publish_end_q;
 
   always_comb begin
     beat = '0;
