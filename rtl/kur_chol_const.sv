@@ -75,7 +75,9 @@ module kur_chol_const
   assign op = program_op(op_q);
   assign inputs_zero = (n0_i == '0) || (llr_scale_i == '0);
 
-  // Sequence the program, one operation every eight cycles
+  // Sequence the program, one operation every eight cycles. A job start
+  // restarts it, because a job that ends early (malformed, read error) can
+  // close before its constants are done and they are no longer needed.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       running_q <= 1'b0;
@@ -169,10 +171,5 @@ module kur_chol_const
 
   assign scale_o = inputs_zero ? '0 : regs_q[RegLlrScale];
   assign clip_o  = inputs_zero ? '0 : regs_q[RegClipDist];
-
-`ifndef SYNTHESIS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !running_q)
-  else $error("kur_chol_const: job start while the constants are running");
-`endif
 
 endmodule
