@@ -106,8 +106,8 @@ package kur_pkg;
   // reduced received vector z: signed Q8.16
   localparam int unsigned ZW = 24;
   localparam int unsigned ZF = 16;
-  // absolute partial and leaf metrics: unsigned Q20.16, saturating
-  localparam int unsigned MetricW = 36;
+  // absolute partial and leaf metrics: unsigned Q24.16, exact for any input
+  localparam int unsigned MetricW = 40;
   localparam int unsigned MetricF = 16;
   // counter-minus-hypothesis differences and the sphere-clip distance: Q8.16
   localparam int unsigned DiffW = 24;
@@ -334,8 +334,9 @@ package kur_pkg;
     logic signed [RW-1:0] im;
   } r_cplx_t;
 
-  // One level of a published context; every beat repeats the scalars, and
-  // the beat with last set completes the publication
+  // One level of a published context: row `level` of R (r[m] = r_level,m for
+  // m > level, r[level].re = r_ll); every beat repeats the scalars, and the
+  // beat with last set completes the publication
   typedef struct packed {
     logic [CtxW-1:0] ctx;
     logic [LayerW-1:0] level;

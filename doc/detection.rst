@@ -1,0 +1,375 @@
+Detection
+=========
+
+Each tuple-search engine (``kur_tse``) runs a depth-first sphere search over
+the detection tree of one vector at a time in each of its six paths. It
+returns the hard decision of the search (the hypothesis) and, for every bit,
+the metric distance to the best leaf found with that bit flipped (the
+counter-hypothesis). The soft-output unit turns those differences into LLRs.
+
+This chapter defines the search bit for bit. If you implement it as written,
+your model visits the same nodes in the same order as the engine, counts the
+same nodes and produces the same result record. All arithmetic below is on
+exact integers. A fixed-point quantity with F fraction bits is written as the
+integer that holds it, so ``z = 1.5`` in Q8.16 is the integer 98304.
+
+Tree and inputs
+---------------
+
+A vector has N layers (``job_i.layers``, 1 to 8) in tree order. Level
+``N - 1`` is the root and level 0 is the leaf level. Every level carries one
+square-QAM symbol of its own modulation. The search minimizes
+``||z - R x||^2`` with the regularization correction below, where ``z`` is the
+reduced received vector and ``R`` the upper triangular factor of the
+context, both in tree order.
+
+.. list-table:: Search inputs
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Quantity
+     - Format
+     - Source
+   * - ``Z[l]``
+     - signed Q8.16, I and Q
+     - ``start_i.z[l]``
+   * - ``Rc[k][l]``, ``k < l``
+     - signed Q2.16, I and Q
+     - ``bcast_i.r[l]`` of the beat with ``bcast_i.level = k``
+   * - ``Rd[l]``
+     - signed Q2.16, positive
+     - ``bcast_i.r[l].re`` of the beat for level l
+   * - ``Eraw[l]``
+     - signed Q2.16
+     - ``bcast_i.e`` of the beat for level l
+   * - ``mod[l]``
+     - QPSK to 256-QAM
+     - ``bcast_i.mod`` of the beat for level l
+   * - ``C``
+     - unsigned Q8.16
+     - ``bcast_i.clip_dist`` (every beat of a context repeats it)
+   * - ``T``
+     - 1 to 16
+     - ``job_i.tuple``
+   * - ``cap``
+     - 1 to 65535
+     - ``start_i.cap``
+
+Entries of ``bcast_i.r`` at or below the beat's level other than the
+diagonal, the imaginary part of the diagonal and ``bcast_i.w`` are not used by
+the engine. The engine derives the regularization from ``Rd`` and the slicing
+scale instead:
+
+* ``E[l] = min(max(Eraw[l], 0), Rd[l])``
+* ``V[l] = Rd[l] * (Rd[l] - E[l])``
+
+``V[l]`` equals ``r_ll * w_ll`` up to the rounding of ``e_ll`` in the
+context, and defining the metric from ``E`` makes the slicing thresholds
+below exact decision boundaries of the metric.
+
+Symbols and bits
+----------------
+
+A square QAM of ``M^2`` points is two M-PAMs, I then Q, with ``M`` = 2, 4, 8
+and 16 for QPSK, 16-QAM, 64-QAM and 256-QAM and ``m = log2(M)`` bits per
+dimension. A PAM level has an index ``k`` from 0 to ``M - 1`` and the odd
+integer value ``x = 2k - (M - 1)``, so the largest value is ``xmax = M - 1``.
+The symbol scale is applied in the channel preprocessing, so the search works
+on these integers.
+
+The bits of level index k are the binary-reflected Gray code
+``g = k xor (k >> 1)``, written most significant bit first. A symbol carries
+``2m`` bits: the m bits of the I index followed by the m bits of the Q index,
+each most significant first. In 16-QAM the symbol ``(x_I, x_Q) = (-1, 3)``
+has indices 1 and 3 and the bits ``01 10``.
+
+Interference cancellation
+-------------------------
+
+Visiting a symbol ``X[l]`` at level l cancels it from every row below. The
+residual ``Res[l][k]`` of row ``k < l`` is row k of ``z`` with the symbols of
+levels l to ``N - 1`` of the current path removed:
+
+* ``Res[N][k] = Z[k]``
+* ``Res[l][k] = Res[l + 1][k] - Rc[k][l] * X[l]``
+
+The product is complex with the integer symbol ``X[l] = x_I + j x_Q``. The
+children of a node at level ``l + 1`` (or the root symbols, for
+``l = N - 1``) are scored with ``A = Res[l + 1][l]``, taking its real part
+for the I dimension and its imaginary part for the Q dimension. Residuals fit
+28-bit signed integers and are never rounded.
+
+Metric
+------
+
+For a level l with PAM size M, a dimension value A and a level value x, the
+per-dimension cost is
+
+``X(A, x) = (A - Rd[l] * x)^2 + V[l] * (xmax^2 - x^2)``
+
+``c(A, x) = floor(X(A, x) / 2^16)``
+
+``X`` is exact in Q.32, and ``c`` is in the metric format Q.16. The child
+``(x_I, x_Q)`` of a node with metric ``m`` has the metric
+``m + c(A_I, x_I) + c(A_Q, x_Q)``. The root has metric 0. Every cost is
+non-negative, so metrics never decrease along a path. The leaf metric equals
+``||y - H D x||^2`` up to a constant that does not depend on x, with the
+regularization applied to unit-energy symbols.
+
+Metrics are 40-bit unsigned integers (Q24.16). A cost is below ``2^35`` and
+a metric below ``2^39`` for any input, so metrics are exact and never
+saturate. The value ``2^40 - 1`` stands for an infinite radius or a missing
+metric.
+
+One-dimensional order
+---------------------
+
+The children of a dimension are enumerated in a fixed order set by the
+nearest level and the side on which A lies. The nearest index is
+
+``k0 = number of j in 1 .. M - 1 with A > E[l] * (2j - M)``
+
+with ``x0 = 2 k0 - (M - 1)``, and the side is up when ``A > E[l] * x0`` and
+down otherwise. The order starts at ``k0`` and takes the index offsets
+``0, +1, -1, +2, -2, ...`` when the side is up and ``0, -1, +1, -2, +2, ...``
+when it is down, skipping every index outside ``0 .. M - 1``, until all M
+indices are listed. The rank of an index is its position in that order. The
+cost ``c`` never decreases with the rank, because ``X`` is
+``Rd * E * (x - A/E)^2`` plus a term independent of x, and the order is
+sorted by distance to ``A/E``.
+
+For the leaf search the engine also needs, for each bit b of a dimension
+(b = 0 is the most significant), the flipped index ``f(b)``: the first index
+in the order whose Gray bit b differs from that of ``k0``.
+
+Both are kept per PAM in the generated constant package
+``kur_pam_tables_pkg`` (sequence by ``k0``, side and rank, flipped index by
+``k0``, side and bit), written by ``rtl/gen/gen_pam_tables.py`` from the rule
+above.
+
+Two-dimensional order
+---------------------
+
+A child is a pair of ranks ``(i, j)``, I rank then Q rank, with cost
+``cI(i) + cQ(j)``. Each level keeps a staircase of row pointers ``p[i]``
+(``i`` from 0 to ``M - 1``), all zero when the level receives a new parent.
+Row i is a corner when ``p[i] < M`` and either ``i = 0`` or
+``p[i - 1] > p[i]``. The next child of the level is the corner
+``(i, p[i])`` with the smallest cost, and among equal costs the one with the
+smallest i. Visiting it increments ``p[i]``. A level with no corner left is
+exhausted. The first child of a new parent is therefore ``(0, 0)``, the
+nearest symbol. At 256-QAM up to 16 corners compete.
+
+Search
+------
+
+A path holds, for one vector:
+
+* the residuals ``Res`` and the visited symbol of each level;
+* for each level l from 1 to ``N - 1``: whether it is active, its staircase
+  and its next child with that child's metric;
+* the tuple, a sorted list of at most T leaf metrics;
+* the hypothesis metric ``H`` and bits, or none;
+* for every bit j, the counter metric ``L[j]``, or none;
+* the radius ``Rad``, the node count and the cap.
+
+Start
+~~~~~
+
+At hand-off the path clears the tuple, the hypothesis and every counter, sets
+``Rad`` to infinity, the node count to zero and makes every level inactive.
+For ``N >= 2`` it activates level ``N - 1`` with parent metric 0 and
+``A = Z[N - 1]``, so the root's next child is its nearest symbol. For
+``N = 1`` it resolves the leaf level at once with parent metric 0 and
+``A = Z[0]``, counts one node, and the search is complete.
+
+Step
+~~~~
+
+Each later step of the path does the following, in this order.
+
+1. End the path if the node count equals the cap, or if ``abort_i`` was seen.
+2. Select the smallest level l from 1 to ``N - 1`` that is active and whose
+   next child has a metric strictly below ``Rad``. If there is none, the
+   search is complete and the path ends. Level 0 is never selected.
+3. Visit the next child of level l. Count one node. Record its symbol as
+   ``X[l]`` and its metric as ``m``. Advance the staircase of level l, which
+   gives the level's new next child, or exhausts it.
+4. Compute ``Res[l][k]`` for every ``k < l``.
+5. If ``l >= 2``, activate level ``l - 1`` with parent metric ``m`` and
+   ``A = Res[l][l - 1]``, and make every level below ``l - 1`` inactive. If
+   ``l = 1``, resolve the leaf level with parent metric ``m`` and
+   ``A = Res[1][0]``.
+6. Update the radius.
+
+Leaf resolution
+~~~~~~~~~~~~~~~
+
+The leaf level is resolved whole, I and Q separately. With ``k0`` and side
+per dimension from ``A``:
+
+* the nearest leaf n has indices ``(k0_I, k0_Q)`` and metric
+  ``mn = m + cI(k0_I) + cQ(k0_Q)``;
+* for each I bit b, the counter leaf of b has indices ``(f_I(b), k0_Q)`` and
+  metric ``m + cI(f_I(b)) + cQ(k0_Q)``, and likewise for each Q bit with
+  ``(k0_I, f_Q(b))``. Call this metric ``mc[j]`` for leaf bit j.
+
+The bits of n are the bits of the visited symbols of levels ``N - 1`` to 1
+and the bits of n at level 0. The hypothesis and counters are then updated,
+with ``hyp[j]`` the hypothesis bits and a missing ``L[j]`` taken as infinite:
+
+.. code-block:: text
+
+   if no hypothesis or mn < H:
+       for every bit j:
+           if a hypothesis exists and bit j of n differs from hyp[j]:
+               L[j] = H
+           if j is a leaf bit:
+               L[j] = min(L[j], mc[j])
+       H = mn
+       hyp = bits of n
+   else:
+       for every bit j:
+           if bit j of n differs from hyp[j]:
+               L[j] = min(L[j], mn)
+           elif j is a leaf bit:
+               L[j] = min(L[j], mc[j])
+
+This is exact max-log bookkeeping over every leaf that the resolution
+evaluates. Ties keep the older hypothesis.
+
+Only mn enters the tuple. When the tuple holds fewer than T metrics, mn is
+inserted in order. When it holds T, mn replaces the largest entry only if it
+is strictly smaller.
+
+Radius
+~~~~~~
+
+At the end of every visiting step the path sets
+
+* ``Rclip = H + C`` (infinite without a hypothesis);
+* ``Rtuple`` = the largest tuple entry when the tuple holds T entries,
+  infinite otherwise;
+* ``Rad = min(Rtuple, Rclip)`` when T is below 16.
+
+With T = 16 the tuple radius alone can prune a counter-hypothesis whose
+difference lies inside the clip. The radius then also keeps every node that
+is below ``Rclip`` and below at least one bit's counter metric:
+
+* ``Rcount = max over the vector's bits j of min(L[j], H + C)``, taken over
+  ``H`` and ``L`` as they stood at the start of the step, and infinite if
+  there was no hypothesis then;
+* ``Rad = max(min(Rtuple, Rclip), min(Rcount, Rclip))`` when T is 16.
+
+Using the values from the start of the step keeps the 64-bit maximum off the
+step's critical path. That value is never smaller than the current one, so
+it can only add nodes, and ``Rad`` still never grows.
+
+End of a path
+~~~~~~~~~~~~~
+
+A path ends in the step after the search is complete, after the step in which
+the node count reaches the cap, or at its next step after ``abort_i`` is
+seen. The nodes used is the node count, which never exceeds the cap. Because
+the base budget is at least N, every vector that is not aborted reaches a
+leaf. An aborted path that has no hypothesis yet returns a record with
+``has_counter`` set and ``diff`` zero on every bit, which gives zero LLRs.
+Aborted paths are not bit-exact against a model, because the step at which
+the abort is seen depends on engine timing.
+
+Result record
+-------------
+
+A vector's bits are numbered in tree order, leaf level first: the ``2m``
+bits of level 0 in symbol order, then those of level 1, and so on up to
+level ``N - 1``. The total B is the sum of the bits per symbol of the N
+levels. The record is ``ceil(B / 16)`` beats of ``res_beat_t``, bit j in
+entry ``j mod 16`` of beat ``j div 16``.
+
+.. list-table:: Result beat fields
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Content
+   * - ``slot``, ``ctx``
+     - from the vector's hand-off, on every beat
+   * - ``nodes``
+     - nodes used, on every beat
+   * - ``first``, ``last``
+     - set on the first and the last beat
+   * - ``hyp[e]``
+     - the hypothesis bit
+   * - ``has_counter[e]``
+     - set when ``L[j]`` exists
+   * - ``diff[e]``
+     - ``min(L[j] - H, C)``, Q8.16 in DiffW bits
+
+Entries at or above B are zero. The soft-output unit restores the original
+layer order from the context (:doc:`dispatch`).
+
+Invariants
+----------
+
+These hold for every vector that is not aborted:
+
+* With no cap (cap 65535 and the search complete before it), H equals the
+  smallest leaf metric over all ``M^2`` symbols per level (exhaustive ML in
+  the metric above), and the hypothesis bits are those of that leaf whenever
+  it is unique.
+* With T = 16 and no cap, for every bit j the value
+  ``has_counter ? diff : C`` equals ``min(C, Lex[j] - H)``, where ``Lex[j]``
+  is the smallest leaf metric over all leaves whose bit j differs from the
+  hypothesis (exhaustive clipped max-log).
+* The tuple is sorted, ``Rad`` never grows, and no node whose metric is
+  below ``Rad`` when its level is considered is ever skipped, because the
+  order of children within a level is exact.
+* Every step that visits a node counts it, and the node count never exceeds
+  the cap.
+
+Engine interface
+----------------
+
+.. list-table:: ``kur_tse`` ports
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Port
+     - Dir
+     - Use
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - clock and active-low asynchronous reset
+   * - ``job_i``
+     - in
+     - job constants (``layers``, ``tuple``)
+   * - ``abort_i``
+     - in
+     - level, ends every busy path at its next step
+   * - ``bcast_valid_i``, ``bcast_i``
+     - in
+     - context broadcast, one beat per level
+   * - ``start_valid_i``, ``start_ready_o``, ``start_i``
+     - in, out, in
+     - vector hand-off
+   * - ``res_valid_o``, ``res_ready_i``, ``res_o``
+     - out, in, out
+     - result beats
+   * - ``idle_o``
+     - out
+     - no path busy and no result waiting
+
+Six paths share a six-stage step pipeline, so each path takes one step every
+six cycles and the engine visits up to one node per cycle. The engine keeps a
+copy of every context slot and overwrites a slot's level when a broadcast
+beat for it arrives. A vector must not be handed off until four cycles after
+the last beat of its context's broadcast.
+
+``start_ready_o`` is high in a cycle when the path whose step begins in that
+cycle is idle, or ends in that step and its result fits in the result FIFO.
+That path then starts the new vector in the same step, so a path that ends
+takes no step of its own between two vectors. A path whose result does not
+fit waits, step by step, until it does. Result records leave the FIFO in the
+order in which paths ended, beat by beat, and the beats of one record are
+never interleaved with another. ``idle_o`` is high when every path is idle and
+the FIFO is empty.

@@ -1,0 +1,10 @@
+rtl/kur_pkg.sv
+rtl/kur_pam_tables_pkg.sv
+rtl/kur_tse_pkg.sv
+rtl/kur_fifo.sv
+rtl/kur_tse_ctx.sv
+rtl/kur_tse_cost.sv
+rtl/kur_tse_slice.sv
+rtl/kur_tse_corner.sv
+rtl/kur_tse_leaf.sv
+rtl/kur_tse.sv

@@ -1,0 +1,152 @@
+// Engine copy of the channel contexts
+
+module kur_tse_ctx
+  import kur_pkg::*;
+  import kur_tse_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic       bcast_valid_i,
+    input ctx_bcast_t bcast_i,
+
+    // Column of R above the diagonal, for interference cancellation
+    input logic [CtxW-1:0] col_ctx_i,
+    input logic [LayerW-1:0] col_level_i,
+    output r_cplx_t [MaxLayers-1:0] col_o,
+
+    // Level constants of the sibling and the lower level
+    input logic [CtxW-1:0] sib_ctx_i,
+    input logic [LayerW-1:0] sib_level_i,
+    output level_const_t sib_o,
+    input logic [CtxW-1:0] low_ctx_i,
+    input logic [LayerW-1:0] low_level_i,
+    output level_const_t low_o,
+
+    // Per-context scalars
+    output logic [NumContexts-1:0][DiffW-1:0] clip_o,
+    output mod_e [NumContexts-1:0][MaxLayers-1:0] mods_o
+);
+
+  localparam int unsigned Contexts = NumContexts;
+
+  // Stage one: capture the beat and form the products
+  logic beat_valid_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // The inverse diagonal, w, layer, scales and beta of a beat are for other units
+  ctx_bcast_t beat_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic signed [RW-1:0] slice_clamped;
+  logic [QuadW-1:0] quad;
+  logic [QuadW-1:0] reg_weight;
+
+  // Stage two: scale the weight by xmax^2 and write
+  logic write_valid_q;
+  logic [CtxW-1:0] write_ctx_q;
+  logic [LayerW-1:0] write_level_q;
+  r_cplx_t [MaxLayers-1:0] write_row_q;
+  level_const_t write_const_q;
+  logic [QuadW-1:0] write_weight_q;
+  logic [DiffW-1:0] write_clip_q;
+  logic [OffsetW-1:0] offset;
+
+  // Storage, one array per context slot
+  r_cplx_t [Contexts-1:0][MaxLayers-1:0][MaxLayers-1:0] rows;
+  level_const_t [Contexts-1:0][MaxLayers-1:0] consts;
+  logic [Contexts-1:0][DiffW-1:0] clips;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q  <= 1'b0;
+      write_valid_q <= 1'b0;
+    end else begin
+      beat_valid_q  <= bcast_valid_i;
+      write_valid_q <= beat_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bcast_valid_i) begin
+      beat_q <= bcast_i;
+    end
+  end
+
+  // Clamp the slicing scale to [0, r_ll]
+  always_comb begin
+    logic signed [RW-1:0] diag;
+    logic signed [RW-1:0] raw;
+    diag = beat_q.r[beat_q.level].re;
+    raw  = signed'(beat_q.e);
+    if (raw < 0) begin
+      slice_clamped = '0;
+    end else if (raw > diag) begin
+      slice_clamped = diag;
+    end else begin
+      slice_clamped = raw;
+    end
+    quad = QuadW'(unsigned'(diag)) * QuadW'(unsigned'(slice_clamped));
+    reg_weight = QuadW'(unsigned'(diag)) * QuadW'(unsigned'(diag - slice_clamped));
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_valid_q) begin
+      write_ctx_q <= beat_q.ctx;
+      write_level_q <= beat_q.level;
+      write_row_q <= beat_q.r;
+      write_clip_q <= beat_q.clip_dist;
+      write_const_q.mod <= beat_q.mod;
+      write_const_q.diag <= beat_q.r[beat_q.level].re;
+      write_const_q.slice <= slice_clamped;
+      write_const_q.quad <= quad;
+      write_const_q.offset <= '0;
+      write_weight_q <= reg_weight;
+    end
+  end
+
+  // Multiply the weight by xmax^2 of the level's PAM
+  always_comb begin
+    unique case (write_const_q.mod)
+      ModQpsk:  offset = OffsetW'(write_weight_q);
+      Mod16Qam: offset = OffsetW'(write_weight_q) * OffsetW'(9);
+      Mod64Qam: offset = OffsetW'(write_weight_q) * OffsetW'(49);
+      default:  offset = OffsetW'(write_weight_q) * OffsetW'(225);
+    endcase
+  end
+
+  // Context slots need no reset: a path reads a slot only after its broadcast
+  for (genvar c = 0; c < Contexts; c++) begin : gen_slot
+    r_cplx_t [MaxLayers-1:0] rows_q[MaxLayers];
+    level_const_t consts_q[MaxLayers];
+    logic [DiffW-1:0] clip_q;
+
+    always_ff @(posedge clk_i) begin
+      if (write_valid_q && (write_ctx_q == CtxW'(c))) begin
+        level_const_t entry;
+        entry = write_const_q;
+        entry.offset = offset;
+        rows_q[write_level_q] <= write_row_q;
+        consts_q[write_level_q] <= entry;
+        clip_q <= write_clip_q;
+      end
+    end
+
+    for (genvar l = 0; l < MaxLayers; l++) begin : gen_level
+      assign rows[c][l]   = rows_q[l];
+      assign consts[c][l] = consts_q[l];
+      assign mods_o[c][l] = consts_q[l].mod;
+    end
+    assign clips[c] = clip_q;
+  end
+
+  // Read ports
+  always_comb begin
+    for (int k = 0; k < MaxLayers; k++) begin
+      col_o[k] = rows[col_ctx_i][k][col_level_i];
+    end
+  end
+
+  assign sib_o  = consts[sib_ctx_i][sib_level_i];
+  assign low_o  = consts[low_ctx_i][low_level_i];
+  assign clip_o = clips;
+
+endmodule

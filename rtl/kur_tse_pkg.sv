@@ -1,0 +1,117 @@
+// Tuple-search engine definitions
+
+package kur_tse_pkg;
+
+  import kur_pkg::*;
+
+  // Search widths; no metric of an 8-level tree can reach 2^39
+  localparam int unsigned TseMetricW = 40;
+  localparam logic [TseMetricW-1:0] MetricInf = '1;
+  localparam int unsigned ResW = 28;
+  localparam int unsigned CostW = 36;
+  localparam int unsigned SquareW = 2 * ResW;
+  localparam int unsigned QuadW = 2 * RW;
+  localparam int unsigned OffsetW = QuadW + 8;
+
+  localparam int unsigned MaxPam = 16;
+  localparam int unsigned PamIdxW = 4;
+  localparam int unsigned PtrW = 5;
+  localparam int unsigned BeatCountW = 3;
+
+  typedef logic [TseMetricW-1:0] metric_t;
+  typedef logic [CostW-1:0] cost_t;
+  typedef logic [PamIdxW-1:0] pam_idx_t;
+  typedef logic [PtrW-1:0] ptr_t;
+
+  typedef struct packed {
+    logic signed [ResW-1:0] re;
+    logic signed [ResW-1:0] im;
+  } res_cplx_t;
+
+  // Level constants kept per context
+  typedef struct packed {
+    mod_e mod;
+    logic signed [RW-1:0] diag;
+    logic signed [RW-1:0] slice;
+    logic [QuadW-1:0] quad;
+    logic [OffsetW-1:0] offset;
+  } level_const_t;
+
+  // Slicer result for one dimension
+  typedef struct packed {
+    pam_idx_t nearest;
+    logic up;
+  } slice_t;
+
+  // Result record as it waits in the FIFO, bits already packed
+  typedef struct packed {
+    logic [SlotW-1:0] slot;
+    logic [CtxW-1:0] ctx;
+    logic [BudgetW-1:0] nodes;
+    logic [BeatCountW-1:0] beats;
+    logic [MaxBits-1:0] hyp;
+    logic [MaxBits-1:0] has_counter;
+  } record_head_t;
+
+  typedef logic [MaxBits/2-1:0][DiffW-1:0] record_half_t;
+
+  typedef struct packed {
+    record_head_t head;
+    record_half_t [1:0] diff;
+  } record_t;
+
+  function automatic int unsigned pam_size(mod_e mod);
+    unique case (mod)
+      ModQpsk:  return 2;
+      Mod16Qam: return 4;
+      Mod64Qam: return 8;
+      default:  return 16;
+    endcase
+  endfunction
+
+  function automatic int unsigned pam_bits(mod_e mod);
+    unique case (mod)
+      ModQpsk:  return 1;
+      Mod16Qam: return 2;
+      Mod64Qam: return 3;
+      default:  return 4;
+    endcase
+  endfunction
+
+  // Odd PAM level of an index: 2k - (M - 1)
+  function automatic logic signed [5:0] pam_value(mod_e mod, pam_idx_t index);
+    return 6'(signed'({2'b00, index} << 1)) - 6'(pam_size(mod) - 1);
+  endfunction
+
+  // Gray bits of a PAM index, most significant in bit 0 of the result
+  function automatic logic [3:0] pam_gray(mod_e mod, pam_idx_t index);
+    logic [3:0] code;
+    logic [3:0] bits;
+    code = index ^ (index >> 1);
+    bits = '0;
+    for (int b = 0; b < 4; b++) begin
+      if (b < pam_bits(mod)) begin
+        bits[b] = code[pam_bits(mod)-1-b];
+      end
+    end
+    return bits;
+  endfunction
+
+  // Symbol bits in symbol order (I bits, then Q bits), entry 0 first
+  function automatic logic [7:0] symbol_bits(mod_e mod, pam_idx_t index_i, pam_idx_t index_q);
+    logic [3:0] gray_i;
+    logic [3:0] gray_q;
+    logic [7:0] bits;
+    gray_i = pam_gray(mod, index_i);
+    gray_q = pam_gray(mod, index_q);
+    bits   = '0;
+    for (int b = 0; b < 4; b++) begin
+      if (b < pam_bits(mod)) begin
+        bits[b] = gray_i[b];
+        bits[pam_bits(mod)+b] = gray_q[b];
+      end
+    end
+    return bits;
+  endfunction
+
+endpackage
