@@ -259,6 +259,12 @@ and ignore writes.
 
 ``irq_o`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero.
 
+``VECTORS_OUT`` counts each vector in the cycle after its last egress beat is
+accepted, ``NODES`` adds a vector's nodes when its search ends, and
+``SATURATED`` adds a downlink vector's saturated samples when the vector
+leaves, so software can watch a job's progress while it runs.
+``JOBS_DONE`` and ``JOBS_FAILED`` count at completion.
+
 Ring configuration
 ~~~~~~~~~~~~~~~~~~
 
