@@ -1,5 +1,7 @@
 // kuressaare-mimo shared definitions
 
+// Not every build reads every constant of the package
+// verilator lint_off UNUSEDPARAM
 package kur_pkg;
 
   // ---------------------------------------------------------------------------
@@ -456,3 +458,4 @@ package kur_pkg;
   endfunction
 
 endpackage
+// verilator lint_on UNUSEDPARAM

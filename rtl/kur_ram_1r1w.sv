@@ -14,21 +14,19 @@ module kur_ram_1r1w #(
     output logic [Width-1:0] rd_data_o
 );
 
-  localparam int unsigned MacroWidth = 64;
-  localparam int unsigned MacroDepth = 128;
-  localparam int unsigned MacroAddrW = 7;
-  localparam int unsigned MaxFlopBits = 4096;
-  localparam bit UseMacro = (Width * Depth > MaxFlopBits);
-
   // Arrays above the flop limit map to macros when the build asks for them
 `ifdef KUR_RAM_MACROS
-  localparam bit MacroMapped = UseMacro;
+  localparam int unsigned MaxFlopBits = 4096;
+  localparam bit MacroMapped = (Width * Depth > MaxFlopBits);
 `else
   localparam bit MacroMapped = 1'b0;
 `endif
 
   if (MacroMapped) begin : gen_macro
 `ifdef KUR_RAM_MACROS
+    localparam int unsigned MacroWidth = 64;
+    localparam int unsigned MacroDepth = 128;
+    localparam int unsigned MacroAddrW = 7;
     localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
     localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
     localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
@@ -38,7 +36,6 @@ module kur_ram_1r1w #(
     logic [Rows-1:0][PaddedW-1:0] rd_data_rows;
     logic [RowW-1:0] wr_row;
     logic [RowW-1:0] rd_row;
-    logic [RowW-1:0] rd_row_q;
     logic [MacroAddrW-1:0] wr_index;
     logic [MacroAddrW-1:0] rd_index;
 
@@ -55,13 +52,6 @@ module kur_ram_1r1w #(
       assign rd_row   = '0;
       assign wr_index = MacroAddrW'(wr_addr_i);
       assign rd_index = MacroAddrW'(rd_addr_i);
-    end
-
-    // Hold the row select for the read mux; no reset, it only steers data
-    always_ff @(posedge clk_i) begin
-      if (rd_en_i) begin
-        rd_row_q <= rd_row;
-      end
     end
 
     for (genvar row = 0; row < Rows; row++) begin : gen_row
@@ -81,6 +71,15 @@ module kur_ram_1r1w #(
     end
 
     if (Rows > 1) begin : gen_read_mux
+      logic [RowW-1:0] rd_row_q;
+
+      // Hold the row select for the read mux; no reset, it only steers data
+      always_ff @(posedge clk_i) begin
+        if (rd_en_i) begin
+          rd_row_q <= rd_row;
+        end
+      end
+
       assign rd_data_o = rd_data_rows[rd_row_q][Width-1:0];
     end else begin : gen_read_direct
       assign rd_data_o = rd_data_rows[0][Width-1:0];

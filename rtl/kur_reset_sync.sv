@@ -8,7 +8,11 @@ module kur_reset_sync #(
     output logic rst_no
 );
 
+  // The synchronized reset also disables assertions (disable iff), which
+  // the linter counts as a synchronous use of an asynchronous reset net
+  // verilator lint_off SYNCASYNCNET
   logic [Stages-1:0] sync_q;
+  // verilator lint_on SYNCASYNCNET
 
   // Assert at once, release after Stages clock edges
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -230,9 +230,6 @@ module kur_top
   // Channel preprocessing
   // ---------------------------------------------------------------------------
 
-  logic h_wr_valid;
-  h_wr_t h_wr;
-
   logic gram_h_rd_valid;
   logic gram_h_rd_ready;
   h_rd_req_t gram_h_rd;
