@@ -4,7 +4,7 @@ set -e
 seed=${1:-1}
 count=${2:-200}
 exact=${3:-1}
-build=build/gram_chol
+build=build/gram_chol/seed${seed}_exact${exact}
 mkdir -p $build
 echo "writing cases, seed $seed"
 python3 dv/unit/gram_chol/gram_chol_ref.py --seed "$seed" --count "$count" --out $build/cases_$seed.txt
