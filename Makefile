@@ -12,7 +12,7 @@ TOP := kur_top
 TOP_LIST := rtl/kur_top.f
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP)
 
-.PHONY: all lint elab test model-selftest synth clean
+.PHONY: all lint elab tb cases test model-selftest synth clean
 
 all: lint elab test
 
@@ -31,7 +31,31 @@ lint:
 elab:
 	$(call elab_check,$(TOP),$(TOP_LIST))
 
-test:
+# Top-level testbench in Verilator
+TB_TOP := kur_tb
+TB_LIST := dv/tb/tb.f
+TB_DIR := $(BUILD)/tb/obj
+TB_BIN := $(TB_DIR)/kur_tb
+VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--timescale 1ns/1ps --x-initial unique -j $(JOBS)
+RTL_SOURCES := $(shell grep -v '^\s*\#' $(TOP_LIST))
+TB_SOURCES := $(shell grep -v '^\s*\#' $(TB_LIST))
+
+$(TB_BIN): $(RTL_SOURCES) $(TB_SOURCES) $(TOP_LIST) $(TB_LIST)
+	@echo "tb: building the top-level testbench"
+	mkdir -p $(BUILD)/tb
+	$(VERILATOR_SIM) --top-module $(TB_TOP) -Mdir $(TB_DIR) -o kur_tb \
+		-f $(TOP_LIST) -f $(TB_LIST) > $(BUILD)/tb/build.log 2>&1 || \
+		{ tail -n 40 $(BUILD)/tb/build.log; exit 1; }
+
+tb: $(TB_BIN)
+
+# Stimulus and expected files from the reference model
+cases:
+	@echo "cases: generating from dv/tests/cases"
+	$(PYTHON) dv/model/gen_case.py --skip-long --out $(BUILD)/cases
+
+test: tb cases
 	$(PYTHON) dv/run_tests.py --list dv/tests/regression.list \
 		--known dv/tests/known_failures.list --build $(BUILD)/tests --jobs $(JOBS)
 
