@@ -1,0 +1,179 @@
+// Result record arbiter
+
+module kur_result_arb
+  import kur_pkg::*;
+#(
+    parameter cfg_t Cfg = DefaultCfg,
+    parameter type res_t = kur_pkg::res_beat_t,
+    localparam int unsigned Engines = Cfg.num_engines,
+    localparam int unsigned SlotIdxW = (Cfg.rob_depth > 1) ? $clog2(Cfg.rob_depth) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic [Engines-1:0] eng_valid_i,
+    output logic [Engines-1:0] eng_ready_o,
+    input  res_t [Engines-1:0] eng_i,
+
+    output logic res_valid_o,
+    input  logic res_ready_i,
+    output res_t res_o,
+
+    // Cap of the record's slot, for its unused credit
+    output logic [SlotIdxW-1:0] cap_rd_slot_o,
+    input  logic [ BudgetW-1:0] cap_rd_i,
+
+    output logic nodes_valid_o,
+    output logic [BudgetW-1:0] nodes_used_o,
+    output logic empty_o
+);
+
+  logic locked_q;
+  logic [Engines-1:0] lock_engine_q;
+  logic [Engines-1:0] last_engine_q;
+
+  logic [Engines-1:0] request;
+  logic [Engines-1:0] pick;
+  logic pick_any;
+
+  logic pipe_valid_q;
+  res_t pipe_q;
+  logic out_valid_q;
+  res_t out_q;
+
+  logic pipe_ready;
+  logic out_ready;
+  logic take;
+  res_t taken;
+
+  // Lowest requester after the last one served, else the lowest overall
+  function automatic logic [Engines-1:0] round_robin(logic [Engines-1:0] requests,
+                                                     logic [Engines-1:0] last);
+    logic [Engines-1:0] after = '0;
+    logic [Engines-1:0] masked;
+    logic [Engines-1:0] candidates;
+    for (int engine = 1; engine < Engines; engine++) begin
+      after[engine] = after[engine-1] | last[engine-1];
+    end
+    masked = requests & after;
+    candidates = (masked != '0) ? masked : requests;
+    return candidates & (~candidates + 1'b1);
+  endfunction
+
+  // Stay with a locked engine until its record ends
+  assign request = locked_q ? (eng_valid_i & lock_engine_q) : eng_valid_i;
+  assign pick = round_robin(request, last_engine_q);
+  assign pick_any = (request != '0);
+
+  always_comb begin
+    taken = '0;
+    for (int engine = 0; engine < Engines; engine++) begin
+      taken = taken | (eng_i[engine] & {$bits(res_t) {pick[engine]}});
+    end
+  end
+
+  assign out_ready = !out_valid_q || res_ready_i;
+  assign pipe_ready = !pipe_valid_q || out_ready;
+  assign eng_ready_o = pick & {Engines{pipe_ready}};
+  assign take = pick_any && pipe_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      locked_q <= 1'b0;
+      lock_engine_q <= '0;
+      last_engine_q <= '0;
+      last_engine_q[Engines-1] <= 1'b1;
+    end else if (take) begin
+      locked_q <= !taken.last;
+      lock_engine_q <= pick;
+      if (taken.first) begin
+        last_engine_q <= pick;
+      end
+    end
+  end
+
+  // Capture the chosen beat
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_valid_q <= 1'b0;
+    end else if (pipe_ready) begin
+      pipe_valid_q <= take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      pipe_q <= taken;
+    end
+  end
+
+  // Replace the first beat's node count with the unused credit
+  assign cap_rd_slot_o = SlotIdxW'(pipe_q.slot);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (out_ready) begin
+      out_valid_q <= pipe_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_ready && pipe_valid_q) begin
+      out_q <= pipe_q;
+      if (pipe_q.first) begin
+        out_q.nodes <= (pipe_q.nodes > cap_rd_i) ? '0 : cap_rd_i - pipe_q.nodes;
+      end
+    end
+  end
+
+  assign res_valid_o = out_valid_q;
+  assign res_o = out_q;
+
+  // Report nodes used once per record
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nodes_valid_o <= 1'b0;
+      nodes_used_o  <= '0;
+    end else begin
+      nodes_valid_o <= take && taken.first;
+      if (take && taken.first) begin
+        nodes_used_o <= taken.nodes;
+      end
+    end
+  end
+
+  assign empty_o = !pipe_valid_q && !out_valid_q && !locked_q;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(eng_ready_o))
+  else $error("kur_result_arb: more than one engine served");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take && !locked_q |-> taken.first)
+  else $error("kur_result_arb: record started without its first beat");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   take && locked_q |-> !taken.first && pick == lock_engine_q)
+  else $error("kur_result_arb: record interleaved with another");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pipe_valid_q && pipe_q.first |-> pipe_q.nodes <= cap_rd_i)
+  else $error("kur_result_arb: nodes used above the cap");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   res_valid_o && !res_ready_i |=> res_valid_o && $stable(
+      res_o
+  ))
+  else $error("kur_result_arb: result beat changed while stalled");
+
+  for (genvar engine = 0; engine < Engines; engine++) begin : gen_engine_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     eng_valid_i[engine] && !eng_ready_o[engine]
+                     |=> eng_valid_i[engine] && $stable(
+        eng_i[engine]
+    ))
+    else $error("kur_result_arb: engine %0d changed a waiting beat", engine);
+  end
+`endif
+
+endmodule

@@ -1,0 +1,402 @@
+// Soft-output unit
+
+module kur_soft_output
+  import kur_pkg::*;
+#(
+    parameter cfg_t Cfg = DefaultCfg,
+    parameter type bcast_t = kur_pkg::ctx_bcast_t,
+    parameter type res_t = kur_pkg::res_beat_t,
+    parameter type wr_t = kur_pkg::rob_wr_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the modulation, layer and clip fields of the shared structs are used
+    input job_t job_i,
+
+    input logic   bcast_valid_i,
+    input bcast_t bcast_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input  logic res_valid_i,
+    output logic res_ready_o,
+    input  res_t res_i,
+
+    output logic rob_wr_valid_o,
+    output wr_t  rob_wr_o,
+
+    output logic release_valid_o,
+    output logic [CtxW-1:0] release_ctx_o
+);
+
+  localparam int unsigned Lanes = ResultBitsPerBeat;
+  localparam int unsigned LanePairs = Lanes / 2;
+  localparam int unsigned RowPairs = MaxBits / 2;
+  localparam int unsigned PairW = $clog2(RowPairs);
+  localparam int unsigned LanePairW = $clog2(LanePairs);
+  localparam int unsigned BeatW = PairW - LanePairW;
+  localparam int unsigned HalfBitsW = 3;
+  localparam int unsigned ProductW = DiffW + ScaleMantW;
+  localparam int unsigned MaxLeftShift = 8;
+  localparam int unsigned MaxRightShift = ProductW + 1;
+  localparam int unsigned LeftW = $clog2(MaxLeftShift + 1);
+  localparam int unsigned RightW = $clog2(MaxRightShift + 1);
+  localparam int unsigned ShiftedW = ProductW + MaxLeftShift + 1;
+  localparam int unsigned Contexts = Cfg.num_contexts;
+  localparam int unsigned ExponentW = ScaleExpW + 1;
+  localparam int unsigned ScaleFractionBits = 31;
+
+  // ---------------------------------------------------------------------------
+  // Context tables
+  // ---------------------------------------------------------------------------
+
+  logic [Contexts-1:0][ScaleMantW-1:0] scale_mant_q;
+  logic [Contexts-1:0][LeftW-1:0] left_shift_q;
+  logic [Contexts-1:0][RightW-1:0] right_shift_q;
+  logic [Contexts-1:0][MaxLayers-1:0][LayerW-1:0] level_layer_q;
+  mod_e [Contexts-1:0][MaxLayers-1:0] level_mod_q;
+
+  logic signed [ExponentW-1:0] exponent;
+  logic [ExponentW-1:0] exponent_negated;
+  logic [LeftW-1:0] left_shift;
+  logic [RightW-1:0] right_shift;
+
+  // Fold in the difference's fraction bits and the mantissa's binary point,
+  // then split the exponent into a bounded left or right shift
+  assign exponent = $signed(
+      {bcast_i.scale_exp[ScaleExpW-1], bcast_i.scale_exp}
+  ) - $signed(
+      ExponentW'(ScaleFractionBits)
+  );
+  assign exponent_negated = ExponentW'(-exponent);
+
+  always_comb begin
+    left_shift  = '0;
+    right_shift = '0;
+    if (!exponent[ExponentW-1]) begin
+      if (ExponentW'(exponent) < ExponentW'(MaxLeftShift)) begin
+        left_shift = LeftW'(exponent);
+      end else begin
+        left_shift = LeftW'(MaxLeftShift);
+      end
+    end else if (exponent_negated > ExponentW'(MaxRightShift)) begin
+      right_shift = RightW'(MaxRightShift);
+    end else begin
+      right_shift = RightW'(exponent_negated);
+    end
+  end
+
+  // Tables need no reset: a context is broadcast before any record uses it
+  always_ff @(posedge clk_i) begin
+    if (bcast_valid_i) begin
+      scale_mant_q[bcast_i.ctx] <= bcast_i.scale_mant;
+      left_shift_q[bcast_i.ctx] <= left_shift;
+      right_shift_q[bcast_i.ctx] <= right_shift;
+      level_layer_q[bcast_i.ctx][bcast_i.level] <= bcast_i.layer;
+      level_mod_q[bcast_i.ctx][bcast_i.level] <= bcast_i.mod;
+    end
+  end
+
+  // Pair offset of each layer in the output row, fixed for the job
+  logic [MaxLayers-1:0][PairW:0] layer_start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      layer_start_q <= '0;
+    end else begin
+      for (int layer = 0; layer < MaxLayers; layer++) begin
+        automatic logic [PairW:0] start = '0;
+        for (int lower = 0; lower < layer; lower++) begin
+          start = start + (PairW + 1)'(bits_per_symbol(job_i.mods[lower]) >> 1);
+        end
+        layer_start_q[layer] <= start;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 0: accept a beat, multiply, place the levels
+  // ---------------------------------------------------------------------------
+
+  logic ready_q;
+  logic accept;
+  logic [BeatW-1:0] beat_count_q;
+  logic [BeatW-1:0] beat_index;
+  logic [SlotW-1:0] slot_hold_q;
+  logic [CtxW-1:0] ctx_hold_q;
+  logic [BudgetW-1:0] credit_hold_q;
+  logic [SlotW-1:0] beat_slot;
+  logic [CtxW-1:0] beat_ctx;
+  logic [BudgetW-1:0] beat_credit;
+
+  logic [MaxLayers-1:0][HalfBitsW-1:0] level_pairs;
+  logic [MaxLayers-1:0][PairW:0] level_tree_start;
+  logic [MaxLayers-1:0][PairW:0] level_row_start;
+
+  // Ready once out of reset; the unit never stalls
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign res_ready_o = ready_q;
+  assign accept = res_valid_i && ready_q;
+
+  // Track the beat index and the first beat's fields
+  assign beat_index = res_i.first ? '0 : beat_count_q;
+  assign beat_slot = res_i.first ? res_i.slot : slot_hold_q;
+  assign beat_ctx = res_i.first ? res_i.ctx : ctx_hold_q;
+  assign beat_credit = res_i.first ? res_i.nodes : credit_hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_count_q <= '0;
+      slot_hold_q <= '0;
+      ctx_hold_q <= '0;
+      credit_hold_q <= '0;
+    end else if (accept) begin
+      beat_count_q <= beat_index + 1'b1;
+      slot_hold_q <= beat_slot;
+      ctx_hold_q <= beat_ctx;
+      credit_hold_q <= beat_credit;
+    end
+  end
+
+  // Find where each level sits in the record and in the row
+  always_comb begin
+    automatic logic [PairW:0] tree_start = '0;
+    for (int level = 0; level < MaxLayers; level++) begin
+      if (LayerCountW'(level) < job_i.layers) begin
+        level_pairs[level] = HalfBitsW'(bits_per_symbol(level_mod_q[beat_ctx][level]) >> 1);
+      end else begin
+        level_pairs[level] = '0;
+      end
+      level_tree_start[level] = tree_start;
+      level_row_start[level] = layer_start_q[level_layer_q[beat_ctx][level]];
+      tree_start = tree_start + (PairW + 1)'(level_pairs[level]);
+    end
+  end
+
+  logic s1_valid_q;
+  logic s1_first_q;
+  logic s1_last_q;
+  logic [BeatW-1:0] s1_beat_q;
+  logic [SlotW-1:0] s1_slot_q;
+  logic [CtxW-1:0] s1_ctx_q;
+  logic [BudgetW-1:0] s1_credit_q;
+  logic [Lanes-1:0] s1_hyp_q;
+  logic [Lanes-1:0] s1_counter_q;
+  logic [Lanes-1:0][ProductW-1:0] s1_product_q;
+  logic [LeftW-1:0] s1_left_q;
+  logic [RightW-1:0] s1_right_q;
+  logic [MaxLayers-1:0][HalfBitsW-1:0] s1_level_pairs_q;
+  logic [MaxLayers-1:0][PairW:0] s1_level_tree_q;
+  logic [MaxLayers-1:0][PairW:0] s1_level_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= accept;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      s1_first_q <= res_i.first;
+      s1_last_q <= res_i.last;
+      s1_beat_q <= beat_index;
+      s1_slot_q <= beat_slot;
+      s1_ctx_q <= beat_ctx;
+      s1_credit_q <= beat_credit;
+      s1_hyp_q <= res_i.hyp;
+      s1_counter_q <= res_i.has_counter;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        s1_product_q[lane] <= ProductW'(res_i.diff[lane]) * ProductW'(scale_mant_q[beat_ctx]);
+      end
+      s1_left_q <= left_shift_q[beat_ctx];
+      s1_right_q <= right_shift_q[beat_ctx];
+      s1_level_pairs_q <= level_pairs;
+      s1_level_tree_q <= level_tree_start;
+      s1_level_row_q <= level_row_start;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: scale by the exponent, map row pairs to lanes
+  // ---------------------------------------------------------------------------
+
+  logic [Lanes-1:0] scaled_over;
+  logic [Lanes-1:0][LlrW-1:0] scaled_low;
+  logic [RowPairs-1:0] pair_take;
+  logic [RowPairs-1:0][LanePairW-1:0] pair_lane;
+
+  // Keep one fraction bit below the result for rounding
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      automatic logic [ShiftedW-2:0] widened = (ShiftedW - 1)'(s1_product_q[lane]) << s1_left_q;
+      automatic logic [ShiftedW-1:0] shifted = {widened, 1'b0} >> s1_right_q;
+      scaled_over[lane] = |shifted[ShiftedW-1:LlrW];
+      scaled_low[lane]  = shifted[LlrW-1:0];
+    end
+  end
+
+  // Each row pair takes its byte pair from the level that covers it
+  always_comb begin
+    for (int pair = 0; pair < RowPairs; pair++) begin
+      automatic logic [PairW:0] source = '0;
+      automatic logic hit = 1'b0;
+      for (int level = 0; level < MaxLayers; level++) begin
+        automatic logic [PairW:0] offset = (PairW + 1)'(pair) - s1_level_row_q[level];
+        if ((PairW + 1)'(pair) >= s1_level_row_q[level]
+            && offset < (PairW + 1)'(s1_level_pairs_q[level])) begin
+          hit = 1'b1;
+          source = source | (s1_level_tree_q[level] + offset);
+        end
+      end
+      pair_take[pair] = hit && (source[PairW-1:LanePairW] == s1_beat_q);
+      pair_lane[pair] = source[LanePairW-1:0];
+    end
+  end
+
+  logic s2_valid_q;
+  logic s2_first_q;
+  logic s2_last_q;
+  logic [SlotW-1:0] s2_slot_q;
+  logic [CtxW-1:0] s2_ctx_q;
+  logic [BudgetW-1:0] s2_credit_q;
+  logic [Lanes-1:0] s2_hyp_q;
+  logic [Lanes-1:0] s2_counter_q;
+  logic [Lanes-1:0] s2_over_q;
+  logic [Lanes-1:0][LlrW-1:0] s2_low_q;
+  logic [RowPairs-1:0] s2_take_q;
+  logic [RowPairs-1:0][LanePairW-1:0] s2_lane_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q) begin
+      s2_first_q <= s1_first_q;
+      s2_last_q <= s1_last_q;
+      s2_slot_q <= s1_slot_q;
+      s2_ctx_q <= s1_ctx_q;
+      s2_credit_q <= s1_credit_q;
+      s2_hyp_q <= s1_hyp_q;
+      s2_counter_q <= s1_counter_q;
+      s2_over_q <= scaled_over;
+      s2_low_q <= scaled_low;
+      s2_take_q <= pair_take;
+      s2_lane_q <= pair_lane;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: round, clip, sign, gather into the row
+  // ---------------------------------------------------------------------------
+
+  logic [LlrW-1:0] clip;
+  logic [Lanes-1:0][LlrW-1:0] llr;
+  logic [RowPairs-1:0][2*LlrW-1:0] row_q;
+  logic [RowPairs-1:0][2*LlrW-1:0] row_next;
+
+  assign clip = LlrW'(job_i.llr_clip);
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      automatic logic [  LlrW:0] rounded = ({1'b0, s2_low_q[lane]} + 1'b1) >> 1;
+      automatic logic [LlrW-1:0] magnitude;
+      if (!s2_counter_q[lane] || s2_over_q[lane] || (rounded > (LlrW + 1)'(clip))) begin
+        magnitude = clip;
+      end else begin
+        magnitude = rounded[LlrW-1:0];
+      end
+      llr[lane] = s2_hyp_q[lane] ? -magnitude : magnitude;
+    end
+  end
+
+  always_comb begin
+    for (int pair = 0; pair < RowPairs; pair++) begin
+      if (s2_take_q[pair]) begin
+        row_next[pair] = {llr[2*s2_lane_q[pair]+1], llr[2*s2_lane_q[pair]]};
+      end else if (s2_first_q) begin
+        row_next[pair] = '0;
+      end else begin
+        row_next[pair] = row_q[pair];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_valid_q) begin
+      row_q <= row_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reorder write and context release
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rob_wr_valid_o  <= 1'b0;
+      release_valid_o <= 1'b0;
+      release_ctx_o   <= '0;
+    end else begin
+      rob_wr_valid_o  <= s2_valid_q && s2_last_q;
+      release_valid_o <= s2_valid_q && s2_last_q;
+      if (s2_valid_q && s2_last_q) begin
+        release_ctx_o <= s2_ctx_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_valid_q && s2_last_q) begin
+      rob_wr_o <= '0;
+      rob_wr_o.slot <= s2_slot_q;
+      rob_wr_o.credit <= s2_credit_q;
+      rob_wr_o.llr <= row_next;
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic in_record_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_record_q <= 1'b0;
+    end else if (accept) begin
+      in_record_q <= !res_i.last;
+    end
+  end
+
+  initial
+    assert (Lanes % 2 == 0 && MaxBits % Lanes == 0)
+    else $fatal(1, "kur_soft_output: bad lane geometry");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> res_i.first == !in_record_q)
+  else $error("kur_soft_output: record beats out of sequence");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   accept && !res_i.first |-> res_i.slot == slot_hold_q && res_i.ctx == ctx_hold_q)
+  else $error("kur_soft_output: record beats from two vectors");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   bcast_valid_i && job_i.dir == DirUplink |-> bcast_i.mod == job_i.mods[bcast_i.layer])
+  else $error("kur_soft_output: broadcast modulation differs from the job's");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clip <= 8'd127)
+  else $error("kur_soft_output: clip above the 8-bit range");
+
+`endif
+
+endmodule
