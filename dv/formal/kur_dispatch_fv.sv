@@ -1,0 +1,427 @@
+// Formal harness of the dispatcher
+
+module kur_dispatch_fv
+  import kur_pkg::*;
+(
+    input logic clk_i,
+    input logic source_offer_i,
+    input logic [1:0] engine_ready_i,
+    input logic [1:0] engine_claim_i,
+    input logic [1:0][1:0] engine_pick_i,
+    input logic [1:0] engine_two_beats_i,
+    input logic [1:0] engine_beat_i,
+    input logic [1:0][BudgetW-1:0] engine_nodes_i,
+    input logic res_ready_i,
+    input logic out_ready_i,
+    input logic [BudgetW-1:0] base_budget_i,
+    input logic [BudgetW-1:0] credit_limit_i,
+    input logic [LayerCountW-1:0] layers_i,
+    input mod_e [MaxLayers-1:0] mods_i
+);
+
+  localparam cfg_t FvCfg = '{
+      num_engines: 2,
+      num_paths: 6,
+      max_layers: 8,
+      max_antennas: 32,
+      max_tuple: 16,
+      rob_depth: 4,
+      ingress_vectors: 128,
+      num_contexts: 4,
+      array_macs: 64,
+      gram_macs: 16,
+      max_reads: 16,
+      result_fifo_depth: 4,
+      queue_depth: 2
+  };
+  localparam int unsigned Engines = 2;
+  localparam int unsigned Depth = 4;
+  localparam int unsigned TagW = 24;
+  localparam int unsigned PoolW = VecIdxW + BudgetW;
+  localparam int unsigned HandoffBound = 6;
+  localparam int unsigned ReleaseBound = 5;
+
+  // ---------------------------------------------------------------------------
+  // Reset, job start and job constants
+  // ---------------------------------------------------------------------------
+
+  logic [3:0] age_q = '0;
+  logic rst_n;
+  logic job_start;
+  logic running;
+  job_t job;
+
+  always_ff @(posedge clk_i) begin
+    if (age_q != 4'hF) age_q <= age_q + 1'b1;
+  end
+
+  assign rst_n = (age_q != '0);
+  assign job_start = (age_q == 4'd1);
+  assign running = (age_q >= 4'd2);
+
+  // Hold the job constants for the whole run
+  logic [BudgetW-1:0] base_q;
+  logic [BudgetW-1:0] limit_q;
+  logic [LayerCountW-1:0] layers_q;
+  mod_e [MaxLayers-1:0] mods_q;
+
+  always_ff @(posedge clk_i) begin
+    base_q   <= base_budget_i;
+    limit_q  <= credit_limit_i;
+    layers_q <= layers_i;
+    mods_q   <= mods_i;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assume (base_budget_i == base_q && credit_limit_i == limit_q);
+      assume (layers_i == layers_q && mods_i == mods_q);
+    end
+    assume (layers_i >= 1 && layers_i <= MaxLayers);
+    // Small budgets keep the proof short; every ledger case still occurs
+    assume (base_budget_i < 16 && credit_limit_i < 16);
+    assume (engine_nodes_i[0] < 32 && engine_nodes_i[1] < 32);
+  end
+
+  always_comb begin
+    job = '0;
+    job.dir = DirUplink;
+    job.layers = layers_i;
+    job.mods = mods_i;
+    job.base_budget = base_budget_i;
+    job.credit_limit = credit_limit_i;
+  end
+
+  logic [6:0] vector_bytes;
+  logic two_beat_vectors;
+
+  always_comb begin
+    vector_bytes = '0;
+    for (int layer = 0; layer < MaxLayers; layer++) begin
+      if (LayerCountW'(layer) < layers_i) begin
+        vector_bytes = vector_bytes + 7'(bits_per_symbol(mods_i[layer]));
+      end
+    end
+  end
+
+  assign two_beat_vectors = vector_bytes > 7'd32;
+
+  // ---------------------------------------------------------------------------
+  // Design under proof
+  // ---------------------------------------------------------------------------
+
+  logic zvec_valid;
+  logic zvec_ready;
+  zvec_t zvec;
+  logic [Engines-1:0] start_valid;
+  tse_start_t start;
+  logic [Engines-1:0] eng_res_valid;
+  logic [Engines-1:0] eng_res_ready;
+  res_beat_t [Engines-1:0] eng_res;
+  logic res_valid;
+  res_beat_t res;
+  logic rob_wr_valid_q;
+  rob_wr_t rob_wr_q;
+  logic out_valid;
+  out_beat_t out_beat;
+  logic nodes_valid;
+  logic [BudgetW-1:0] nodes_used;
+  logic idle;
+
+  kur_dispatch #(
+      .Cfg(FvCfg)
+  ) u_dispatch (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .job_i(job),
+      .job_start_i(job_start),
+      .zvec_valid_i(zvec_valid),
+      .zvec_ready_o(zvec_ready),
+      .zvec_i(zvec),
+      .start_valid_o(start_valid),
+      .start_ready_i(engine_ready_i),
+      .start_o(start),
+      .eng_res_valid_i(eng_res_valid),
+      .eng_res_ready_o(eng_res_ready),
+      .eng_res_i(eng_res),
+      .res_valid_o(res_valid),
+      .res_ready_i(res_ready_i),
+      .res_o(res),
+      .rob_wr_valid_i(rob_wr_valid_q),
+      .rob_wr_i(rob_wr_q),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_ready_i),
+      .out_o(out_beat),
+      .nodes_valid_o(nodes_valid),
+      .nodes_used_o(nodes_used),
+      .idle_o(idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Vector source: indices in order, valid held until taken
+  // ---------------------------------------------------------------------------
+
+  logic source_pending_q;
+  logic [TagW-1:0] source_count_q;
+
+  assign zvec_valid = running && (source_pending_q || source_offer_i);
+
+  always_comb begin
+    zvec = '0;
+    zvec.seq = VecIdxW'(source_count_q);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      source_pending_q <= 1'b0;
+      source_count_q   <= '0;
+    end else begin
+      source_pending_q <= zvec_valid && !zvec_ready;
+      if (zvec_valid && zvec_ready) source_count_q <= source_count_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Hand-off checks and the reference ledger
+  // ---------------------------------------------------------------------------
+
+  logic handoff;
+  logic [TagW-1:0] handoff_count_q;
+  logic [1:0] handoff_slot;
+  logic [Depth-1:0] awaiting_q;
+  logic [Depth-1:0][TagW-1:0] slot_seq_q;
+  logic [Depth-1:0][BudgetW-1:0] slot_cap_q;
+  logic [Depth-1:0][BudgetW-1:0] slot_credit_q;
+  logic [Depth-1:0][BudgetW-1:0] slot_nodes_q;
+  logic [PoolW-1:0] pool_q;
+  logic [PoolW-1:0] available;
+  logic [PoolW-1:0] grant;
+  logic [BudgetW:0] cap_sum;
+  logic [BudgetW-1:0] expected_cap;
+
+  assign handoff = |start_valid;
+  assign handoff_slot = handoff_count_q[1:0];
+
+  assign available = pool_q + ((handoff_count_q >= TagW'(Depth))
+                                 ? PoolW'(slot_credit_q[handoff_slot]) : '0);
+  assign grant = (available < PoolW'(credit_limit_i)) ? available : PoolW'(credit_limit_i);
+  assign cap_sum = {1'b0, base_budget_i} + (BudgetW + 1)'(grant);
+  assign expected_cap = cap_sum[BudgetW] ? '1 : cap_sum[BudgetW-1:0];
+
+  always_comb begin
+    if (rst_n) begin
+      assert ((start_valid & (start_valid - 1'b1)) == '0);
+      assert ((start_valid & ~engine_ready_i) == '0);
+      if (handoff) begin
+        assert (start.seq == VecIdxW'(handoff_count_q));
+        assert (start.slot == SlotW'(handoff_slot));
+        assert (start.cap == expected_cap);
+        assert (!awaiting_q[handoff_slot]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      handoff_count_q <= '0;
+      pool_q <= '0;
+    end else if (handoff) begin
+      handoff_count_q <= handoff_count_q + 1'b1;
+      pool_q <= available - grant;
+      slot_seq_q[handoff_slot] <= handoff_count_q;
+      slot_cap_q[handoff_slot] <= start.cap;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Engines: claim a waiting vector, return its record in one or two beats
+  // ---------------------------------------------------------------------------
+
+  logic [Engines-1:0] busy_q;
+  logic [Engines-1:0] present_q;
+  logic [Engines-1:0] second_q;
+  logic [Engines-1:0] two_beats_q;
+  logic [Engines-1:0][1:0] engine_slot_q;
+  logic [Engines-1:0][BudgetW-1:0] engine_nodes_q;
+  logic [Engines-1:0] claim;
+
+  always_comb begin
+    for (int engine = 0; engine < Engines; engine++) begin
+      claim[engine] = running && !busy_q[engine] && engine_claim_i[engine];
+      if (claim[engine]) assume (awaiting_q[engine_pick_i[engine]]);
+    end
+    if (claim[0] && claim[1]) assume (engine_pick_i[0] != engine_pick_i[1]);
+  end
+
+  always_comb begin
+    for (int engine = 0; engine < Engines; engine++) begin
+      eng_res_valid[engine] = present_q[engine];
+      eng_res[engine] = '0;
+      eng_res[engine].slot = SlotW'(engine_slot_q[engine]);
+      eng_res[engine].nodes = engine_nodes_q[engine];
+      eng_res[engine].first = !second_q[engine];
+      eng_res[engine].last = !two_beats_q[engine] || second_q[engine];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+      present_q <= '0;
+      second_q <= '0;
+      awaiting_q <= '0;
+    end else begin
+      for (int engine = 0; engine < Engines; engine++) begin
+        if (claim[engine]) begin
+          busy_q[engine] <= 1'b1;
+          present_q[engine] <= engine_beat_i[engine];
+          second_q[engine] <= 1'b0;
+          two_beats_q[engine] <= engine_two_beats_i[engine];
+          engine_slot_q[engine] <= engine_pick_i[engine];
+          engine_nodes_q[engine] <= engine_nodes_i[engine];
+          awaiting_q[engine_pick_i[engine]] <= 1'b0;
+          slot_nodes_q[engine_pick_i[engine]] <= engine_nodes_i[engine];
+        end else if (present_q[engine] && eng_res_ready[engine]) begin
+          if (eng_res[engine].last) begin
+            busy_q[engine] <= 1'b0;
+            present_q[engine] <= 1'b0;
+          end else begin
+            second_q[engine]  <= 1'b1;
+            present_q[engine] <= engine_beat_i[engine];
+          end
+        end else if (busy_q[engine] && !present_q[engine]) begin
+          present_q[engine] <= engine_beat_i[engine];
+        end
+      end
+      if (handoff) awaiting_q[handoff_slot] <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Soft-output stand-in: check the credit, write the slot with its index
+  // ---------------------------------------------------------------------------
+
+  logic [TagW-1:0] out_count_q;
+  logic out_second_q;
+  logic [1:0] out_slot;
+  logic [BudgetW-1:0] credit_hold_q;
+  logic [Depth-1:0] written_q;
+  logic [1:0] result_slot;
+  logic [BudgetW-1:0] expected_credit;
+
+  assign result_slot = res.slot[1:0];
+  assign out_slot = out_count_q[1:0];
+
+  assign expected_credit = (slot_nodes_q[result_slot] > slot_cap_q[result_slot])
+      ? '0 : slot_cap_q[result_slot] - slot_nodes_q[result_slot];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      rob_wr_valid_q <= 1'b0;
+    end else begin
+      rob_wr_valid_q <= res_valid && res_ready_i && res.last;
+      if (res_valid && res_ready_i && res.first) credit_hold_q <= res.nodes;
+      if (res_valid && res_ready_i && res.last) begin
+        rob_wr_q <= '0;
+        rob_wr_q.slot <= res.slot;
+        rob_wr_q.credit <= res.first ? res.nodes : credit_hold_q;
+        rob_wr_q.llr[TagW-1:0] <= slot_seq_q[result_slot] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && res_valid && res.first) assert (res.nodes == expected_credit);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      written_q <= '0;
+      slot_credit_q <= '0;
+    end else begin
+      if (rob_wr_valid_q) begin
+        written_q[rob_wr_q.slot[1:0]] <= 1'b1;
+        slot_credit_q[rob_wr_q.slot[1:0]] <= rob_wr_q.credit;
+      end
+      if (out_valid && out_ready_i && out_beat.last) written_q[out_slot] <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Egress: every vector once, in order, with the right beats
+  // ---------------------------------------------------------------------------
+
+
+  always_comb begin
+    if (rst_n && out_valid) begin
+      assert (out_count_q < handoff_count_q);
+      assert (out_beat.last == (!two_beat_vectors || out_second_q));
+      if (!out_second_q) assert (out_beat.data[TagW-1:0] == out_count_q + 1'b1);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      out_count_q  <= '0;
+      out_second_q <= 1'b0;
+    end else if (out_valid && out_ready_i) begin
+      out_second_q <= !out_beat.last;
+      if (out_beat.last) out_count_q <= out_count_q + 1'b1;
+    end
+  end
+
+  // Show how far the proof depth reaches: vectors out, and a hand-off into
+  // a reused slot with the credit of its earlier vector
+  always_comb begin
+    if (rst_n) begin
+      cover (out_count_q == 1);
+      cover (out_count_q == 2);
+      cover (out_count_q == 3);
+      cover (handoff && handoff_count_q == TagW'(Depth));
+      cover (handoff && handoff_count_q == TagW'(Depth) && slot_credit_q[0] != '0);
+      cover (handoff && handoff_count_q == TagW'(Depth + 1));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Progress within a bound, with a prompt environment
+  // ---------------------------------------------------------------------------
+
+`ifdef PROGRESS
+  logic [3:0] handoff_wait_q;
+  logic [3:0] release_wait_q;
+
+  always_comb begin
+    if (rst_n) begin
+      assume (engine_ready_i == '1 && engine_beat_i == '1);
+      // An idle engine takes a waiting vector at once
+      if (!busy_q[0] && awaiting_q != '0) assume (engine_claim_i[0]);
+      if (!busy_q[1] && (awaiting_q & (awaiting_q - 1'b1)) != '0) assume (engine_claim_i[1]);
+      if (!busy_q[1] && awaiting_q != '0 && !claim[0]) assume (engine_claim_i[1]);
+      assume (res_ready_i && out_ready_i);
+      assert (handoff_wait_q < 4'(HandoffBound));
+      assert (release_wait_q < 4'(ReleaseBound));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      handoff_wait_q <= '0;
+      release_wait_q <= '0;
+    end else begin
+      if (running && source_count_q != handoff_count_q && !handoff
+          && (handoff_count_q - out_count_q) < TagW'(Depth)) begin
+        handoff_wait_q <= handoff_wait_q + 1'b1;
+      end else begin
+        handoff_wait_q <= '0;
+      end
+      if (written_q[out_slot] && !(out_valid && out_ready_i)) begin
+        release_wait_q <= release_wait_q + 1'b1;
+      end else begin
+        release_wait_q <= '0;
+      end
+    end
+  end
+`endif
+
+endmodule
