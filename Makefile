@@ -12,7 +12,7 @@ TOP := kur_top
 TOP_LIST := rtl/kur_top.f
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP)
 
-.PHONY: all lint elab tb cases test model-selftest synth clean
+.PHONY: all lint elab tb cases test formal mutants model-selftest synth clean
 
 all: lint elab test
 
@@ -58,6 +58,15 @@ cases:
 test: tb cases
 	$(PYTHON) dv/run_tests.py --list dv/tests/regression.list \
 		--known dv/tests/known_failures.list --build $(BUILD)/tests --jobs $(JOBS)
+
+# Bounded proofs of the dispatcher, ledger and reorder buffer
+formal:
+	mkdir -p $(BUILD)/formal
+	cd dv/formal && sby -f --prefix ../../$(BUILD)/formal/kur_dispatch kur_dispatch.sby
+
+# One-line RTL faults, each run against the test that must catch it
+mutants:
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
 
 model-selftest:
 	$(PYTHON) dv/model/selftest.py
