@@ -1,0 +1,572 @@
+// Job sequencing unit
+
+module kur_job
+  import kur_pkg::*;
+  import kur_ctrl_pkg::*;
+#(
+    // verilator lint_off UNUSEDPARAM
+    // Job control does not depend on the configuration
+    parameter cfg_t Cfg = DefaultCfg
+    // verilator lint_on UNUSEDPARAM
+) (
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // Assertions sample the reset in their disable condition
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    // Register unit
+    input  regs_to_job_t regs_to_job_i,
+    output job_to_regs_t job_to_regs_o,
+
+    // Descriptor fetch
+    output logic desc_rd_req_valid_o,
+    input logic desc_rd_req_ready_i,
+    output dma_rd_req_t desc_rd_req_o,
+    input logic desc_rd_beat_valid_i,
+    output logic desc_rd_beat_ready_o,
+    input dma_rd_beat_t desc_rd_beat_i,
+
+    // Completion write
+    output logic cpl_wr_req_valid_o,
+    input logic cpl_wr_req_ready_i,
+    output dma_wr_req_t cpl_wr_req_o,
+    input logic cpl_wr_rsp_valid_i,
+    input dma_wr_rsp_t cpl_wr_rsp_i,
+
+    // Active job
+    output job_t job_o,
+    output logic job_start_o,
+    output logic job_active_o,
+    output logic job_abort_o,
+    output code_e job_code_o,
+    output logic [VecIdxW-1:0] job_stop_o,
+
+    // Error reports
+    input logic chan_err_valid_i,
+    input err_evt_t chan_err_i,
+    input logic pivot_err_valid_i,
+    input err_evt_t pivot_err_i,
+    input logic stream_err_valid_i,
+    input err_evt_t stream_err_i,
+
+    // Progress and close conditions
+    input logic egress_commit_i,
+    input logic egress_done_i,
+    input logic [VecIdxW-1:0] vectors_admitted_i,
+    input logic [VecIdxW-1:0] vectors_emitted_i,
+    input logic dma_rd_idle_i,
+    input logic preproc_idle_i,
+    input logic detect_idle_i,
+
+    // Statistics
+    input logic nodes_valid_i,
+    input logic [BudgetW-1:0] nodes_used_i,
+    input logic sat_valid_i,
+    input logic [5:0] sat_count_i
+);
+
+  localparam int unsigned NumEvents = 4;
+  localparam logic [3:0] NoErrorRank = 4'hF;
+  localparam logic [RingIdxW-1:0] MinRingSize = 2;
+
+  typedef enum logic [2:0] {
+    FetchIdle,
+    FetchRequest,
+    FetchBeats,
+    FetchCheck,
+    FetchReady
+  } fetch_state_e;
+
+  typedef enum logic [2:0] {
+    JobIdle,
+    JobRun,
+    JobRecord,
+    JobCplRequest,
+    JobCplResponse
+  } job_state_e;
+
+  // Error candidate: the lower {stop, code} wins
+  typedef struct packed {
+    logic valid;
+    logic [VecIdxW-1:0] stop;
+    code_e code;
+    logic [VecIdxW-1:0] fault;
+  } candidate_t;
+
+  fetch_state_e fetch_state_q;
+  job_state_e job_state_q;
+
+  // ---------------------------------------------------------------------------
+  // Descriptor fetch
+  // ---------------------------------------------------------------------------
+
+  logic [RingIdxW-1:0] desc_size;
+  logic ring_pending;
+  logic fetch_go;
+  logic beat_taken;
+  logic beat_high_q;
+  logic beat_err_q;
+  logic [DescW-1:0] desc_q;
+  logic [SeqW-1:0] fetch_seq_q;
+  logic read_err_q;
+  logic desc_advance_q;
+  logic [AxiAddrW-1:0] desc_addr_q;
+
+  job_t decoded_job;
+  logic decoded_malformed;
+  job_t fetched_job;
+  code_e fetched_code_q;
+  logic job_go;
+
+  assign desc_size = regs_to_job_i.desc_size;
+  assign ring_pending = (desc_size >= MinRingSize) &&
+                        (regs_to_job_i.desc_head != regs_to_job_i.desc_tail);
+  assign fetch_go = (fetch_state_q == FetchIdle) && regs_to_job_i.enable && ring_pending;
+  assign beat_taken = desc_rd_beat_valid_i && desc_rd_beat_ready_o;
+  assign job_go = (fetch_state_q == FetchReady) && (job_state_q == JobIdle);
+
+  // Step the fetch of one descriptor ahead of the active job
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_state_q <= FetchIdle;
+      beat_high_q <= 1'b0;
+      beat_err_q <= 1'b0;
+      read_err_q <= 1'b0;
+      desc_advance_q <= 1'b0;
+      fetch_seq_q <= '0;
+      desc_addr_q <= '0;
+    end else begin
+      desc_advance_q <= 1'b0;
+      unique case (fetch_state_q)
+        FetchIdle: begin
+          if (fetch_go) begin
+            desc_addr_q <= regs_to_job_i.desc_base +
+                           {{(AxiAddrW - RingIdxW - DescShift) {1'b0}},
+                            regs_to_job_i.desc_head,
+                            {DescShift{1'b0}}};
+            fetch_state_q <= FetchRequest;
+          end
+        end
+        FetchRequest: begin
+          if (desc_rd_req_ready_i) begin
+            beat_high_q <= 1'b0;
+            beat_err_q <= 1'b0;
+            fetch_state_q <= FetchBeats;
+          end
+        end
+        FetchBeats: begin
+          if (beat_taken) begin
+            beat_high_q <= 1'b1;
+            beat_err_q <= beat_err_q || desc_rd_beat_i.err || (beat_high_q && !desc_rd_beat_i.last);
+            if (desc_rd_beat_i.last) begin
+              // A burst that ends after other than two beats counts as a read error
+              read_err_q <= beat_err_q || desc_rd_beat_i.err || !beat_high_q;
+              fetch_seq_q <= regs_to_job_i.next_seq;
+              desc_advance_q <= 1'b1;
+              fetch_state_q <= FetchCheck;
+            end
+          end
+        end
+        FetchCheck: begin
+          fetch_state_q <= FetchReady;
+        end
+        FetchReady: begin
+          if (job_go) begin
+            fetch_state_q <= FetchIdle;
+          end
+        end
+        default: fetch_state_q <= FetchIdle;
+      endcase
+    end
+  end
+
+  // Capture descriptor beats, low half first. The storage needs no reset,
+  // because a job takes its constants only after a fetch has filled it.
+  always_ff @(posedge clk_i) begin
+    if (beat_taken) begin
+      if (beat_high_q) begin
+        desc_q[AxiDataW+:AxiDataW] <= desc_rd_beat_i.data;
+      end else begin
+        desc_q[0+:AxiDataW] <= desc_rd_beat_i.data;
+      end
+    end
+  end
+
+  kur_job_desc u_desc (
+      .desc_i(desc_q),
+      .seq_i(fetch_seq_q),
+      .job_o(decoded_job),
+      .malformed_o(decoded_malformed)
+  );
+
+  // Check the descriptor once; it is held in place until its job starts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetched_code_q <= CodeOk;
+    end else if (fetch_state_q == FetchCheck) begin
+      if (read_err_q) begin
+        fetched_code_q <= CodeDescReadError;
+      end else begin
+        fetched_code_q <= decoded_malformed ? CodeMalformed : CodeOk;
+      end
+    end
+  end
+
+  // An unreadable descriptor starts a job with only its sequence number
+  always_comb begin
+    fetched_job = decoded_job;
+    if (fetched_code_q == CodeDescReadError) begin
+      fetched_job = '0;
+      fetched_job.seq = fetch_seq_q;
+    end
+  end
+
+  assign desc_rd_req_valid_o = (fetch_state_q == FetchRequest);
+  assign desc_rd_req_o = '{addr: desc_addr_q, beats: DmaBeatsW'(DescBeats)};
+  assign desc_rd_beat_ready_o = (fetch_state_q == FetchBeats);
+
+  // ---------------------------------------------------------------------------
+  // Errors and abort
+  // ---------------------------------------------------------------------------
+
+  job_t job_q;
+  logic start_q;
+  logic active_q;
+  logic abort_q;
+  logic frozen_q;
+  logic kept_q;
+  code_e code_q;
+  logic [VecIdxW-1:0] stop_q;
+  logic [VecIdxW-1:0] fault_q;
+
+  logic open;
+  logic abort_hit;
+  candidate_t [NumEvents-1:0] candidate;
+  logic [VecIdxW+3:0] kept_key;
+  logic [NumEvents-1:0] below_kept;
+  logic [NumEvents-1:0] wins;
+  logic [VecIdxW-1:0] winner_stop;
+  code_e winner_code;
+  logic [VecIdxW-1:0] winner_fault;
+
+  // Events count only while the job runs and its code is not frozen
+  assign open = (job_state_q == JobRun) && !frozen_q && !egress_commit_i;
+  assign abort_hit = open && regs_to_job_i.abort_valid &&
+                     (regs_to_job_i.abort_seq == job_q.seq[AbortSeqW-1:0]);
+
+  always_comb begin
+    candidate[0] = '{
+        valid: chan_err_valid_i,
+        stop: chan_err_i.stop,
+        code: chan_err_i.code,
+        fault: chan_err_i.fault
+    };
+    candidate[1] = '{
+        valid: pivot_err_valid_i,
+        stop: pivot_err_i.stop,
+        code: pivot_err_i.code,
+        fault: pivot_err_i.fault
+    };
+    candidate[2] = '{
+        valid: stream_err_valid_i,
+        stop: stream_err_i.stop,
+        code: stream_err_i.code,
+        fault: stream_err_i.fault
+    };
+    candidate[3] = '{valid: abort_hit, stop: vectors_admitted_i, code: CodeAborted, fault: '0};
+  end
+
+  assign kept_key = {stop_q, kept_q ? code_q : NoErrorRank};
+
+  // Compare every pair at once so the choice is one comparator deep
+  always_comb begin
+    for (int unsigned i = 0; i < NumEvents; i++) begin
+      below_kept[i] = candidate[i].valid && ({candidate[i].stop, candidate[i].code} < kept_key);
+      wins[i] = below_kept[i] && open;
+      for (int unsigned j = 0; j < NumEvents; j++) begin
+        if (j != i && candidate[j].valid) begin
+          if (j < i) begin
+            if ({candidate[j].stop, candidate[j].code} <= {candidate[i].stop, candidate[i].code})
+              wins[i] = 1'b0;
+          end else begin
+            if ({candidate[j].stop, candidate[j].code} < {candidate[i].stop, candidate[i].code})
+              wins[i] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    winner_stop  = '0;
+    winner_code  = CodeOk;
+    winner_fault = '0;
+    for (int unsigned i = 0; i < NumEvents; i++) begin
+      if (wins[i]) begin
+        winner_stop  = candidate[i].stop;
+        winner_code  = candidate[i].code;
+        winner_fault = candidate[i].fault;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Job sequence
+  // ---------------------------------------------------------------------------
+
+  logic done_seen_q;
+  logic close_ready;
+  logic [CounterW-1:0] nodes_q;
+  logic [CounterW-1:0] saturated_q;
+  logic [VecIdxW-1:0] emitted_q;
+  logic [VecIdxW-1:0] emitted_last_q;
+  logic vector_out;
+  cpl_record_t record;
+  logic [AxiAddrW-1:0] cpl_addr_q;
+  logic [RingIdxW-1:0] cpl_next_tail;
+  logic cpl_ring_full;
+  logic cpl_done;
+
+  assign cpl_done = (job_state_q == JobCplResponse) && cpl_wr_rsp_valid_i;
+  assign close_ready = done_seen_q && dma_rd_idle_i && preproc_idle_i && detect_idle_i;
+
+  // A ring of fewer than two entries never has room
+  assign cpl_next_tail = (regs_to_job_i.cpl_tail == regs_to_job_i.cpl_size - 1'b1) ?
+      '0 : regs_to_job_i.cpl_tail + 1'b1;
+  assign cpl_ring_full = (regs_to_job_i.cpl_size < MinRingSize) ||
+                         (cpl_next_tail == regs_to_job_i.cpl_head);
+
+  // Start, run, close and write the completion record
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_state_q <= JobIdle;
+      job_q <= '0;
+      start_q <= 1'b0;
+      active_q <= 1'b0;
+      abort_q <= 1'b0;
+      frozen_q <= 1'b0;
+      kept_q <= 1'b0;
+      code_q <= CodeOk;
+      stop_q <= '0;
+      fault_q <= '0;
+      done_seen_q <= 1'b0;
+      emitted_q <= '0;
+      cpl_addr_q <= '0;
+    end else begin
+      start_q <= 1'b0;
+
+      unique case (job_state_q)
+        JobIdle: begin
+          if (job_go) begin
+            job_q <= fetched_job;
+            start_q <= 1'b1;
+            active_q <= 1'b1;
+            abort_q <= 1'b0;
+            frozen_q <= 1'b0;
+            done_seen_q <= 1'b0;
+            fault_q <= '0;
+            code_q <= fetched_code_q;
+            kept_q <= (fetched_code_q != CodeOk);
+            stop_q <= (fetched_code_q != CodeOk) ? '0 : fetched_job.vectors;
+            job_state_q <= JobRun;
+          end
+        end
+        JobRun: begin
+          if (wins != '0) begin
+            kept_q  <= 1'b1;
+            code_q  <= winner_code;
+            stop_q  <= winner_stop;
+            fault_q <= winner_fault;
+          end
+          if (abort_hit) begin
+            abort_q <= 1'b1;
+          end
+          if (egress_commit_i) begin
+            frozen_q <= 1'b1;
+          end
+          if (egress_done_i) begin
+            done_seen_q <= 1'b1;
+          end
+          if (close_ready) begin
+            emitted_q   <= vectors_emitted_i;
+            job_state_q <= JobRecord;
+          end
+        end
+        JobRecord: begin
+          if (!cpl_ring_full) begin
+            cpl_addr_q <= regs_to_job_i.cpl_base +
+                          {{(AxiAddrW - RingIdxW - CplShift) {1'b0}},
+                           regs_to_job_i.cpl_tail,
+                           {CplShift{1'b0}}};
+            job_state_q <= JobCplRequest;
+          end
+        end
+        JobCplRequest: begin
+          if (cpl_wr_req_ready_i) begin
+            job_state_q <= JobCplResponse;
+          end
+        end
+        JobCplResponse: begin
+          if (cpl_done) begin
+            active_q <= 1'b0;
+            abort_q <= 1'b0;
+            job_state_q <= JobIdle;
+          end
+        end
+        default: job_state_q <= JobIdle;
+      endcase
+    end
+  end
+
+  // The emitted count rises by one in the cycle a vector's last beat is accepted
+  assign vector_out = (job_state_q == JobRun) && !start_q && (vectors_emitted_i != emitted_last_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      emitted_last_q <= '0;
+    end else begin
+      emitted_last_q <= vectors_emitted_i;
+    end
+  end
+
+  // Per-job statistics
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nodes_q <= '0;
+      saturated_q <= '0;
+    end else if (job_go) begin
+      nodes_q <= '0;
+      saturated_q <= '0;
+    end else if (job_state_q == JobRun) begin
+      if (nodes_valid_i) begin
+        nodes_q <= nodes_q + CounterW'(nodes_used_i);
+      end
+      if (sat_valid_i) begin
+        saturated_q <= saturated_q + CounterW'(sat_count_i);
+      end
+    end
+  end
+
+  // Completion record
+  always_comb begin
+    record = '0;
+    record.seq = job_q.seq;
+    record.tag = job_q.tag;
+    record.code = 8'(code_q);
+    record.flags[CplFlagsDirBit] = job_q.dir;
+    record.fault = 32'(fault_q);
+    record.emitted = 32'(emitted_q);
+    record.nodes = nodes_q;
+    record.saturated = saturated_q;
+  end
+
+  assign cpl_wr_req_valid_o = (job_state_q == JobCplRequest);
+  assign cpl_wr_req_o = '{addr: cpl_addr_q, data: record};
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+
+  assign job_o = job_q;
+  assign job_start_o = start_q;
+  assign job_active_o = active_q;
+  assign job_abort_o = abort_q;
+  assign job_code_o = code_q;
+  assign job_stop_o = stop_q;
+
+  always_comb begin
+    job_to_regs_o = '0;
+    job_to_regs_o.busy = active_q;
+    job_to_regs_o.fetched = (fetch_state_q != FetchIdle);
+    job_to_regs_o.cpl_full = (job_state_q == JobRecord) && cpl_ring_full;
+    job_to_regs_o.active_seq = job_q.seq;
+    job_to_regs_o.desc_advance = desc_advance_q;
+    job_to_regs_o.cpl_valid = cpl_done;
+    job_to_regs_o.cpl_err = cpl_wr_rsp_i.err;
+    job_to_regs_o.cpl_code = code_q;
+    job_to_regs_o.vector_out = vector_out;
+    job_to_regs_o.nodes_valid = nodes_valid_i;
+    job_to_regs_o.nodes_used = nodes_used_i;
+    job_to_regs_o.sat_valid = sat_valid_i;
+    job_to_regs_o.sat_count = sat_count_i;
+  end
+
+`ifndef SYNTHESIS
+  logic desc_stall;
+  logic cpl_stall;
+  logic running;
+  logic stream_code_ok;
+
+  assign desc_stall = desc_rd_req_valid_o && !desc_rd_req_ready_i;
+  assign cpl_stall = cpl_wr_req_valid_o && !cpl_wr_req_ready_i;
+  assign running = job_active_o && !job_start_o;
+  assign stream_code_ok = stream_err_i.code inside {CodeStreamTag, CodeStreamShort, CodeStreamLong};
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // DMA client handshakes
+  assert property (desc_stall |=> desc_rd_req_valid_o && $stable(desc_rd_req_o))
+  else $error("kur_job: descriptor request changed before it was taken");
+
+  assert property (desc_rd_beat_valid_i |-> fetch_state_q == FetchBeats)
+  else $error("kur_job: descriptor beat with no fetch outstanding");
+
+  assert property (beat_taken |-> desc_rd_beat_i.last == beat_high_q)
+  else $error("kur_job: descriptor burst is not two beats");
+
+  assert property (cpl_stall |=> cpl_wr_req_valid_o && $stable(cpl_wr_req_o))
+  else $error("kur_job: completion request changed before it was taken");
+
+  assert property (cpl_wr_rsp_valid_i |-> job_state_q == JobCplResponse)
+  else $error("kur_job: completion response with no write outstanding");
+
+  // One job at a time, constant while it runs
+  assert property (job_start_o |-> !$past(job_active_o) && job_active_o)
+  else $error("kur_job: job started while another was active");
+
+  assert property (running |-> $stable(job_o))
+  else $error("kur_job: job constants changed during the job");
+
+  // Stop position only falls, and neither code nor stop moves once frozen
+  assert property (running |-> job_stop_o <= $past(job_stop_o))
+  else $error("kur_job: stop position increased within a job");
+
+  assert property (job_active_o |-> job_stop_o <= job_o.vectors)
+  else $error("kur_job: stop position past the vector count");
+
+  assert property (job_active_o && frozen_q |=> !job_active_o || $stable({job_code_o, job_stop_o}))
+  else $error("kur_job: code or stop changed after the last beat was presented");
+
+  assert property (job_abort_o |=> job_abort_o || !job_active_o)
+  else $error("kur_job: abort dropped before the job closed");
+
+  // Error reports name a code their unit raises
+  assert property (chan_err_valid_i |-> chan_err_i.code == CodeChanReadError)
+  else $error("kur_job: channel error with another code");
+
+  assert property (pivot_err_valid_i |-> pivot_err_i.code == CodePivot)
+  else $error("kur_job: pivot error with another code");
+
+  assert property (stream_err_valid_i |-> stream_code_ok)
+  else $error("kur_job: stream error with another code");
+
+  // The stream counts read zero in the start cycle
+  assert property (job_start_o |-> vectors_admitted_i == '0 && vectors_emitted_i == '0)
+  else $error("kur_job: admitted or emitted count not cleared at the job start");
+
+  // The stream counts an admission in the cycle it is decided, so the stop
+  // taken from the count by an abort never falls below the admitted vectors
+  assert property (job_state_q == JobRun && !job_start_o |-> vectors_admitted_i <= job_stop_o)
+  else $error("kur_job: a vector at or past the stop position was admitted");
+
+  assert property (egress_done_i && job_state_q == JobRun |-> frozen_q || egress_commit_i)
+  else $error("kur_job: egress done before the last beat was presented");
+
+  assert property (vector_out |-> vectors_emitted_i == emitted_last_q + 1'b1)
+  else $error("kur_job: emitted count moved by other than one");
+`endif
+
+endmodule
