@@ -154,8 +154,8 @@ and ignore writes.
      - ``STATUS``
      - RO
      - 0
-     - ``BUSY`` [0]: a job is active; ``FETCHED`` [1]: a descriptor has been
-       fetched and waits to start; ``CPL_FULL`` [2]: the active job waits
+     - ``BUSY`` [0]: a job is active; ``FETCHED`` [1]: a descriptor fetch is
+       under way or a fetched descriptor waits to start; ``CPL_FULL`` [2]: the active job waits
        for room in the completion ring
    * - 0x010
      - ``ABORT``
@@ -274,8 +274,7 @@ is clear and ``STATUS`` is zero. A write at any other time is ignored and
 answered with ``pslverr``. A write of ``DESC_SIZE`` clears ``DESC_HEAD``,
 ``DESC_TAIL`` and the job sequence number. A write of ``CPL_SIZE`` clears
 ``CPL_HEAD`` and ``CPL_TAIL``. A ring size below 2 is legal to write, but
-the block fetches nothing from a descriptor ring, and writes nothing to a
-completion ring, whose size is below 2.
+the block fetches no descriptor while either ring's size is below 2.
 
 A write of ``DESC_TAIL`` or ``CPL_HEAD`` with a value at or above the ring's
 size is ignored and answered with ``pslverr``.
@@ -495,15 +494,15 @@ advances ``CPL_HEAD``, and no further job starts meanwhile.
      - reserved
      - zero
 
-In the cycle after the record's write response arrives, the block advances
-``CPL_TAIL``, counts the job in ``JOBS_DONE`` (and in ``JOBS_FAILED`` when
-the code is not OK) and sets ``IRQ_STATUS.FAILED`` when the code is not OK.
+In the second cycle after the record's write response handshake, the block
+advances ``CPL_TAIL``, counts the job in ``JOBS_DONE`` (and in
+``JOBS_FAILED`` when the code is not OK) and sets ``IRQ_STATUS.FAILED`` when the code is not OK.
 It sets ``IRQ_STATUS.DONE`` when the response is OKAY and
 ``IRQ_STATUS.CPL_WR_ERR`` instead when it is an error, and goes on with the
 next job in either case.
 
 A job whose descriptor could not be read reports tag 0 and flags 0. The
-``ABORT`` register reads as zero.
+``ABORT`` register reads as zero without ``pslverr``.
 
 Streams
 -------

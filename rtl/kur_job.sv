@@ -120,7 +120,10 @@ module kur_job
   logic job_go;
 
   assign desc_size = regs_to_job_i.desc_size;
+  // Fetch only while both rings are usable, so no job can wait on a
+  // completion ring that can never take its record
   assign ring_pending = (desc_size >= MinRingSize) &&
+                        (regs_to_job_i.cpl_size >= MinRingSize) &&
                         (regs_to_job_i.desc_head != regs_to_job_i.desc_tail);
   assign fetch_go = (fetch_state_q == FetchIdle) && regs_to_job_i.enable && ring_pending;
   assign beat_taken = desc_rd_beat_valid_i && desc_rd_beat_ready_o;

@@ -339,14 +339,16 @@ task automatic case_cpl_full();
   run_to_idle();
   check_counters();
 
-  // A completion ring of fewer than two entries never has room
+  // Nothing is fetched while the completion ring has fewer than two entries
   reset_block();
   setup_rings(8, 1);
   post(default_desc(16'hC100));
   doorbell();
   repeat (300) @(posedge clk);
   read_reg(Status, status);
-  check(status[2] == 1'b1, "STATUS.CPL_FULL clear with a one-entry completion ring");
+  check_eq(status, 0, "STATUS with a one-entry completion ring");
+  expect_reg(DescHead, 0, "DESC_HEAD with a one-entry completion ring");
+  check_eq(jobs_started, 0, "jobs started with a one-entry completion ring");
   check_eq(u_dma.write_log.size(), 0, "records written into a one-entry ring");
   end_case();
 endtask
