@@ -201,30 +201,69 @@ is in flight.
 MAC array
 ---------
 
-The array holds 64 complex multipliers in eight rows (layers) of eight
-columns (antennas), and two banks of weights. Each bank holds one channel's
-H in layer order, so the loader needs nothing but the rows of the H store
-and can start as soon as the channel has been published. The shadow bank is
-loaded from the H store while the active bank serves the current channel,
-and the banks swap with the first vector of the next channel without a lost
-cycle. A bank is reloaded once no vector that uses it remains in the array.
+The array holds 64 complex multipliers in eight rows of eight columns, and
+two banks of weights. One row in one cycle of a vector is a slot, and a slot
+multiplies one layer by one antenna group (group g holds antennas 8g to
+8g + 7). The job's slot map gives the layer and the group of every row and
+cycle, and each bank holds one channel's H laid out by that map, so the array
+reads the weights of a cycle in one access. The shadow bank is loaded from the
+H store while the active bank serves the current channel, and the banks swap
+with the first vector of the next channel without a lost cycle. A bank is
+reloaded once no vector that uses it remains in the array.
 
-Uplink vectors use the array in one of two shapes. With N above 4, each
-cycle takes 8 antennas for all 8 layers. With N of 4 or less, the lower and
-upper rows take different 8-antenna halves of one beat, so each cycle takes
-16 antennas for 4 layers. Because one ingress beat carries 16 antennas, the
-array never needs more than one beat a cycle. The rows are summed per layer
-and accumulated over the vector, and the permutation into tree order and the
-constellation scale are applied to the eight sums at the end of each vector.
+A load writes all 32 antenna positions of the bank. Antennas 0 to A - 1 come
+from the rows of the H store, the positions at or past A are written with
+zeros, and a slot whose layer is at or past N gets zero as well. Every weight that the array reads has therefore been
+written by the load of its own channel, and no sum depends on the state of the
+banks after power-up. A load takes 32 writes whatever A is.
 
-A downlink vector takes ``ceil(A/8)`` cycles, one output beat each. Its
-``w`` is first put into layer order, so row l multiplies by the ``w[t]`` of
-the level whose layer is l, and every cycle forms ``h[a][l] * w`` for 8
-antennas and all 8 layers. The columns are summed per antenna, scaled by
-beta, shifted, rounded and saturated in the same stages that scale the
-uplink sums, and the beat is queued for the egress. Lanes at or past A carry
-zero with TKEEP clear. Because ``w`` has 24 bits, every multiplier takes a
-16-bit h and an operand of up to 24 bits.
+Uplink vectors use one of three maps, chosen from N and A when the job starts.
+
+.. list-table:: Uplink slot maps
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Job
+     - Row r in cycle c
+     - Cycles per vector
+   * - N of 4 or less
+     - layer ``r mod 4``, group ``2c + floor(r/4)``
+     - ``ceil(A/16)``
+   * - N = 5 with A above 16, N = 6 with A above 24
+     - shared, as below
+     - ``ceil(A/8) - 1``
+   * - any other N from 5 to 8
+     - layer r, group c
+     - ``ceil(A/8)``
+
+With four or fewer layers the lower and upper rows take the two halves of one
+ingress beat. With 5 or 6 layers the ``E = 8 - N`` rows above N would be idle,
+so they share the work. In cycle c, row ``N + j`` takes layer ``cE + j`` in
+group ``c + 1``, and its slot is empty (zero weights) when that layer is at or
+past N. Row l below N always takes layer l, in group c up to cycle
+``floor(l/E)`` and in group ``c + 1`` after it. Each layer thus meets its
+groups in order, two of them in cycle ``floor(l/E)``, and the vector needs one
+cycle less than with idle rows. For N of 5 and above the cycle count is
+``ceil(N ceil(A/8) / 8)`` in every case.
+
+A cycle reads two antenna groups, a lower and an upper one, and the upper one
+always lies in the current ingress beat. The beat is accepted in the last cycle
+before the upper group moves on to the next beat, or in the last cycle of the
+vector. The upper half of an accepted beat is kept for the one cycle of a
+shared map whose lower group still lies in it, so the array takes at most one
+beat a cycle. Each layer is summed over its own row and at most one of rows 4
+to 7, the sums are accumulated over the vector, and the permutation into tree
+order and the constellation scale are applied to the eight sums at the end of
+each vector.
+
+A downlink vector uses the map of eight layers and takes ``ceil(A/8)`` cycles,
+one output beat each. Its ``w`` is first put into layer order, so row l
+multiplies by the ``w[t]`` of the level whose layer is l, and every cycle
+forms ``h[a][l] * w`` for 8 antennas and all 8 layers. The columns are summed
+per antenna, scaled by beta, shifted, rounded and saturated in the same stages
+that scale the uplink sums, and the beat is queued for the egress. Lanes at or
+past A carry zero with TKEEP clear. Because ``w`` has 24 bits, every
+multiplier takes a 16-bit h and an operand of up to 24 bits.
 
 .. list-table:: Cycles per vector
    :header-rows: 1
@@ -237,19 +276,15 @@ zero with TKEEP clear. Because ``w`` has 24 bits, every multiplier takes a
      - ``ceil(A/16)``
      - 2
    * - uplink, 5 to 8
-     - ``ceil(A/8)``
-     - 4
+     - ``ceil(N ceil(A/8) / 8)``
+     - 3 at 5 and 6 layers, 4 at 7 and 8
    * - downlink, 1 to 8
      - ``ceil(A/8)``
      - 4
 
-At 5 and 6 uplink layers this is more than ``ceil(N A / 64)`` (3 instead of
-4 at 32 antennas). Reaching it would need the idle rows to take the last
-antenna group of the vector for other layers, which means holding both
-ingress beats of a vector at once, a second vector buffer to keep the rate,
-an antenna selection per idle row and a layer mapping per cycle into the
-accumulators. That logic is not built, because the requirements set rates
-only at 4 and 8 layers, which the array meets.
+Because a slot takes a whole antenna group, an antenna count that is not a
+multiple of 8 can need one cycle more than ``ceil(N A / 64)``. For example,
+5 layers at 9 antennas take 2 cycles.
 
 Triangular solver
 -----------------
@@ -303,9 +338,10 @@ Three unit testbenches in ``dv/unit/linear`` check these units. Run
 
 * ``tb_linear`` drives the uplink MAC array and the solver together and
   checks every ``b`` and ``z`` against ``linear_ref.py``, a Python model of
-  this page, over sizes from 1 to 8 layers and 8 to 32 antennas, saturating
-  channels and negative block exponents, with random input gaps and output
-  backpressure.
+  this page, over sizes from 1 to 8 layers and 8 to 32 antennas with all three
+  slot maps, saturating channels and negative block exponents, with random
+  input gaps and output backpressure. Its first case is a small one, so most
+  weight slots are still unwritten from reset when it runs.
 * ``tb_downlink`` drives the solver and the MAC array in downlink. The
   contexts come from the preprocessing model of ``dv/model``, the expected
   samples and saturation counts from ``linear_ref.py`` (which must agree with
@@ -315,6 +351,10 @@ Three unit testbenches in ``dv/unit/linear`` check these units. Run
   is checked, and the EVM against the floating-point reference must be -40 dB
   or lower.
 * ``tb_context`` checks the context store.
+
+The checks count a result with unknown bits as a mismatch. All three
+testbenches pass in Verilator and in the four-state simulator, started both
+from X in every register and from random register values.
 
 The rate runs use six channels of 96 vectors at 32 antennas with no gaps and
 no backpressure.
@@ -332,6 +372,12 @@ no backpressure.
    * - uplink, 4 layers
      - 2.000 in, 2.000 out
      - 2
+   * - uplink, 6 layers
+     - 3.000 in, 2.997 out
+     - 3
+   * - uplink, 5 layers
+     - 3.000 in, 2.997 out
+     - 3
    * - downlink, 8 layers
      - 3.979 in, 4.000 out
      - 4.4
@@ -374,21 +420,25 @@ run.
      - Cells
      - Registers
    * - MAC array with downlink
-     - 333,700
-     - 32,800
+     - 334,000
+     - 33,000
    * - solver, forward and backward engines
-     - 163,700
+     - 163,400
      - 24,500
    * - one substitution engine
-     - 72,900
+     - 72,400
      - 10,800
    * - context store, without the H store macros
      - 5,300
      - 1,100
 
 The MAC array grew from about 234,000 cells (uplink only) because its
-multipliers take the 24-bit ``w`` and the column sums were added. The solver
-was about 176,000 cells when it was fully unrolled for uplink alone.
+multipliers take the 24-bit ``w`` and the column sums were added. The shared
+map of 5 and 6 layers and the zero fill of the loader add about 300 registers
+(most of them the kept half beat) and 1.3 percent of area. The map is decoded
+from the job shape rather than stored, so synthesis keeps only the layer and
+group choices that occur. The solver was about 176,000 cells when it was fully
+unrolled for uplink alone.
 
 Ports
 -----

@@ -48,7 +48,6 @@ module kur_mac_array
   localparam int unsigned Phases = MaxAntennas / Cols;
   localparam int unsigned PhaseW = $clog2(Phases);
   localparam int unsigned HalfRows = Rows / 2;
-  localparam int unsigned BeatW = $clog2(MaxAntennas / AntennasPerBeat);
 
   // Arithmetic widths; the multipliers take a 16-bit h and an operand of up
   // to 24 bits, and uplink products fit in the lower 33 bits
@@ -96,19 +95,92 @@ module kur_mac_array
   } acc_t;
 
   logic en;
-  logic shape8;
   logic [AntennaCountW-1:0] antennas;
   logic [LayerCountW-1:0] layers;
 
-  // Job shape; a downlink job always uses eight rows
   assign antennas = job_i.antennas;
   assign layers   = job_i.layers;
 
+  // ---------------------------------------------------------------------------
+  // Job shape and slot map
+  // ---------------------------------------------------------------------------
+
+  // A slot is one row in one cycle of a vector, and multiplies one layer by
+  // one group of eight antennas. The map gives the group, the layer and
+  // whether that layer is below N, for every row and cycle.
+  logic quad;
+  logic spill;
+  logic [PhaseW-1:0] last_cycle;
+  logic [Rows-1:0][Phases-1:0][PhaseW-1:0] map_group;
+  logic [Rows-1:0][Phases-1:0][LayerW-1:0] map_layer;
+  logic [Rows-1:0][Phases-1:0] map_live;
+
+  // Layer and group of a slot when the E = 8 - N idle rows of a job with
+  // `count` layers share the work: row N + j of cycle c takes layer cE + j in
+  // group c + 1, so the layer's own row moves one group ahead after that cycle
+  function automatic int spill_layer(int count, int row, int phase);
+    return (row < count) ? row : (Rows - count) * phase + row - count;
+  endfunction
+
+  function automatic int spill_group(int count, int row, int phase);
+    if (row >= count) begin
+      return phase + 1;
+    end
+    return (phase > row / (Rows - count)) ? phase + 1 : phase;
+  endfunction
+
+  // Register the shape of the job
+  logic spill5;
+  logic spill6;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shape8 <= 1'b1;
+      quad       <= 1'b0;
+      spill5     <= 1'b0;
+      spill6     <= 1'b0;
+      last_cycle <= '0;
     end else begin
-      shape8 <= (job_i.dir == DirDownlink) || (job_i.layers > LayerCountW'(HalfRows));
+      automatic logic uplink = (job_i.dir == DirUplink);
+      automatic logic [PhaseW-1:0] last_group = PhaseW'((job_i.antennas - 1'b1) >> 3);
+      automatic logic next_quad = uplink && (job_i.layers <= LayerCountW'(HalfRows));
+      automatic logic next_spill5;
+      automatic logic next_spill6;
+      next_spill5 = uplink && (job_i.layers == LayerCountW'(5)) && (last_group >= 2);
+      next_spill6 = uplink && (job_i.layers == LayerCountW'(6)) && (last_group == 3);
+      quad   <= next_quad;
+      spill5 <= next_spill5;
+      spill6 <= next_spill6;
+      if (next_quad) begin
+        last_cycle <= PhaseW'((job_i.antennas - 1'b1) >> 4);
+      end else begin
+        last_cycle <= last_group - PhaseW'(next_spill5 || next_spill6);
+      end
+    end
+  end
+
+  assign spill = spill5 || spill6;
+
+  // Decode the map from the shape, so that synthesis keeps only the layer
+  // and group choices that some shape can make
+  always_comb begin
+    for (int row = 0; row < Rows; row++) begin
+      for (int phase = 0; phase < Phases; phase++) begin
+        automatic int layer = row;
+        automatic logic [PhaseW-1:0] group = PhaseW'(phase);
+        if (quad) begin
+          layer = row % HalfRows;
+          group = PhaseW'(2 * phase + row / HalfRows);
+        end else if (spill5) begin
+          layer = spill_layer(5, row, phase);
+          group = PhaseW'(spill_group(5, row, phase));
+        end else if (spill6) begin
+          layer = spill_layer(6, row, phase);
+          group = PhaseW'(spill_group(6, row, phase));
+        end
+        map_group[row][phase] = group;
+        map_layer[row][phase] = LayerW'(layer);
+        map_live[row][phase]  = (layer < int'(layers));
+      end
     end
   end
 
@@ -149,7 +221,9 @@ module kur_mac_array
       .rst_ni(rst_ni),
       .job_start_i(job_start_i),
       .antennas_i(antennas),
-      .shape8_i(shape8),
+      .map_group_i(map_group),
+      .map_layer_i(map_layer),
+      .map_live_i(map_live),
       .publish_i(bcast_valid_i && bcast_i.last),
       .publish_ctx_i(bcast_i.ctx),
       .h_rd_valid_o(h_rd_valid_o),
@@ -221,40 +295,46 @@ module kur_mac_array
   // Issue
   // ---------------------------------------------------------------------------
 
-  logic [BeatW-1:0] beat_q;
-  logic half_q;
-  logic [AntennaCountW-1:0] beat_base;
-  logic [AntennaCountW-1:0] beat_antennas;
-  logic two_halves;
+  logic [PhaseW-1:0] cycle_q;
+  logic last_now;
+  logic [PhaseW-1:0] group_low;
+  logic [PhaseW-1:0] group_high;
+  logic take_beat;
   logic beat_done;
+  sample_t [Cols-1:0] held_q;
 
-  assign beat_base = AntennaCountW'({beat_q, 4'b0000});
-  assign beat_antennas = antennas - beat_base;
-  assign two_halves = shape8 && (beat_antennas > AntennaCountW'(Cols));
+  // Each cycle reads a low and a high antenna group, the high one always from
+  // the current beat. The beat is accepted when the next cycle's high group
+  // lies in the next beat, or when the vector ends.
+  assign last_now = (cycle_q == last_cycle);
+  assign group_low = quad ? {cycle_q[0], 1'b0} : cycle_q;
+  assign group_high = quad ? {cycle_q[0], 1'b1} : cycle_q + PhaseW'(spill);
+  assign take_beat = last_now || group_high[0];
 
   // Uplink beats go first; a job never mixes the two directions
   assign lookup_ctx = vec_valid_i ? vec_i.ctx : dl_ctx_q;
   assign ul_issue = en && vec_valid_i && bank_hit;
   assign dl_issue = en && !vec_valid_i && dl_valid_q && bank_hit;
   assign issue = ul_issue || dl_issue;
-  assign beat_done = ul_issue && (!two_halves || half_q);
+  assign beat_done = ul_issue && take_beat;
   assign vec_ready_o = beat_done;
 
-  // Beat and half counters
+  // Count the cycles of a vector
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_q <= '0;
-      half_q <= 1'b0;
+      cycle_q <= '0;
     end else if (job_start_i) begin
-      beat_q <= '0;
-      half_q <= 1'b0;
+      cycle_q <= '0;
     end else if (ul_issue) begin
-      if (beat_done) begin
-        half_q <= 1'b0;
-        beat_q <= vec_i.last ? '0 : beat_q + 1'b1;
-      end else begin
-        half_q <= 1'b1;
-      end
+      cycle_q <= last_now ? '0 : cycle_q + 1'b1;
+    end
+  end
+
+  // Keep the upper half of an accepted beat for a cycle whose low group is
+  // still in it
+  always_ff @(posedge clk_i) begin
+    if (beat_done) begin
+      held_q <= vec_i.data[ComplexW*Cols+:ComplexW*Cols];
     end
   end
 
@@ -268,6 +348,7 @@ module kur_mac_array
   logic [CtxW-1:0] s1_ctx;
   logic [VecIdxW-1:0] s1_seq;
   sample_t [1:0][Cols-1:0] s1_y;
+  logic [Rows-1:0] s1_high;
   w_cplx_t [Rows-1:0] s1_w;
   logic [Cols-1:0] s1_keep;
 
@@ -281,33 +362,33 @@ module kur_mac_array
     end
   end
 
-  // Select uplink lanes for this cycle and drop antennas at or past A
+  // Select the two antenna groups and drop antennas at or past A
   always_ff @(posedge clk_i) begin
     if (ul_issue) begin
       s1_dl    <= 1'b0;
-      s1_first <= vec_i.first && !half_q;
-      s1_last  <= vec_i.last && beat_done;
+      s1_first <= (cycle_q == '0);
+      s1_last  <= last_now;
       s1_bank  <= issue_bank;
-      s1_phase <= shape8 ? PhaseW'({beat_q, half_q}) : PhaseW'(beat_q);
+      s1_phase <= cycle_q;
       s1_ctx   <= vec_i.ctx;
       s1_seq   <= vec_i.seq;
       s1_keep  <= '1;
-      for (int half = 0; half < 2; half++) begin
+      for (int slot = 0; slot < 2; slot++) begin
+        automatic logic [PhaseW-1:0] group = (slot == 0) ? group_low : group_high;
+        automatic logic held = (group[PhaseW-1:1] != group_high[PhaseW-1:1]);
         for (int col = 0; col < Cols; col++) begin
-          automatic int unsigned lane;
           automatic logic [AntennaCountW-1:0] antenna;
-          if (shape8) begin
-            lane = Cols * 32'(half_q) + col;
-          end else begin
-            lane = Cols * half + col;
+          automatic sample_t sample;
+          antenna = AntennaCountW'({group, 3'b000}) + AntennaCountW'(col);
+          sample  = vec_i.data[ComplexW*(Cols*32'(group[0])+col)+:ComplexW];
+          if (held) begin
+            sample = held_q[col];
           end
-          antenna = beat_base + AntennaCountW'(lane);
-          if (antenna < antennas) begin
-            s1_y[half][col] <= vec_i.data[ComplexW*lane+:ComplexW];
-          end else begin
-            s1_y[half][col] <= '0;
-          end
+          s1_y[slot][col] <= (antenna < antennas) ? sample : '0;
         end
+      end
+      for (int row = 0; row < Rows; row++) begin
+        s1_high[row] <= (map_group[row][cycle_q] != group_low);
       end
     end else if (dl_issue) begin
       s1_dl    <= 1'b1;
@@ -335,6 +416,7 @@ module kur_mac_array
   logic [CtxW-1:0] s2_ctx;
   logic [VecIdxW-1:0] s2_seq;
   logic [Cols-1:0] s2_keep;
+  logic [PhaseW-1:0] s2_phase;
   prod_t [Rows-1:0][Cols-1:0] s2_prod;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -355,6 +437,7 @@ module kur_mac_array
       s2_ctx   <= s1_ctx;
       s2_seq   <= s1_seq;
       s2_keep  <= s1_keep;
+      s2_phase <= s1_phase;
       for (int row = 0; row < Rows; row++) begin
         for (int col = 0; col < Cols; col++) begin
           automatic sample_t h = weight[row][col];
@@ -368,8 +451,8 @@ module kur_mac_array
             op_re = s1_w[row].re;
             op_im = s1_w[row].im;
           end else begin
-            op_re = WW'(s1_y[row/HalfRows][col].re);
-            op_im = WW'(s1_y[row/HalfRows][col].im);
+            op_re = WW'(s1_y[s1_high[row]][col].re);
+            op_im = WW'(s1_y[s1_high[row]][col].im);
           end
           rr = ProdW'(h.re * op_re);
           ii = ProdW'(h.im * op_im);
@@ -393,6 +476,7 @@ module kur_mac_array
   logic [CtxW-1:0] s3_ctx;
   logic [VecIdxW-1:0] s3_seq;
   logic [Cols-1:0] s3_keep;
+  logic [PhaseW-1:0] s3_phase;
   part_t [Rows-1:0][1:0] s3_part;
   col_part_t [Cols-1:0][1:0] s3_col;
 
@@ -414,6 +498,7 @@ module kur_mac_array
       s3_ctx   <= s2_ctx;
       s3_seq   <= s2_seq;
       s3_keep  <= s2_keep;
+      s3_phase <= s2_phase;
       for (int row = 0; row < Rows; row++) begin
         for (int group = 0; group < 2; group++) begin
           automatic logic signed [PartW-1:0] sum_re = '0;
@@ -465,8 +550,9 @@ module kur_mac_array
     end
   end
 
-  // With four or fewer uplink layers the upper rows hold the second antenna
-  // half
+  // Sum each layer over its own row and at most one upper row, which holds
+  // the second group of a beat with four or fewer layers, or a shared slot
+  // with 5 or 6 layers
   always_ff @(posedge clk_i) begin
     if (en && s3_valid) begin
       s4_dl    <= s3_dl;
@@ -475,24 +561,22 @@ module kur_mac_array
       s4_ctx   <= s3_ctx;
       s4_seq   <= s3_seq;
       s4_keep  <= s3_keep;
-      for (int row = 0; row < Rows; row++) begin
-        automatic logic signed [LayerSumW-1:0] sum_re;
-        automatic logic signed [LayerSumW-1:0] sum_im;
-        sum_re = LayerSumW'(s3_part[row][0].re) + LayerSumW'(s3_part[row][1].re);
-        sum_im = LayerSumW'(s3_part[row][0].im) + LayerSumW'(s3_part[row][1].im);
-        if (!shape8) begin
-          if (row < HalfRows) begin
-            sum_re = sum_re + LayerSumW'(s3_part[row+HalfRows][0].re) +
-                LayerSumW'(s3_part[row+HalfRows][1].re);
-            sum_im = sum_im + LayerSumW'(s3_part[row+HalfRows][0].im) +
-                LayerSumW'(s3_part[row+HalfRows][1].im);
-          end else begin
-            sum_re = '0;
-            sum_im = '0;
+      for (int layer = 0; layer < Rows; layer++) begin
+        automatic part_t [1:0] own = '0;
+        automatic part_t [1:0] upper = '0;
+        if (map_live[layer][s3_phase] && (map_layer[layer][s3_phase] == LayerW'(layer))) begin
+          own = s3_part[layer];
+        end
+        for (int row = HalfRows; row < Rows; row++) begin
+          if ((row != layer) && map_live[row][s3_phase] &&
+              (map_layer[row][s3_phase] == LayerW'(layer))) begin
+            upper = upper | s3_part[row];
           end
         end
-        s4_sum[row].re <= sum_re;
-        s4_sum[row].im <= sum_im;
+        s4_sum[layer].re <= LayerSumW'(own[0].re) + LayerSumW'(own[1].re) +
+            LayerSumW'(upper[0].re) + LayerSumW'(upper[1].re);
+        s4_sum[layer].im <= LayerSumW'(own[0].im) + LayerSumW'(own[1].im) +
+            LayerSumW'(upper[0].im) + LayerSumW'(upper[1].im);
       end
       for (int col = 0; col < Cols; col++) begin
         s4_col[col].re <= ColSumW'(s3_col[col][0].re) + ColSumW'(s3_col[col][1].re);
@@ -607,13 +691,24 @@ module kur_mac_array
   else $error("kur_mac_array: weight vector changed while stalled");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   vec_valid_i && vec_ready_o && (beat_q == '0) |-> vec_i.first)
+                   ul_issue && (cycle_q == '0) |-> vec_i.first)
   else $error("kur_mac_array: first beat flag out of step");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   vec_valid_i && vec_ready_o |->
-                   (vec_i.last == (beat_base + AntennaCountW'(AntennasPerBeat) >= antennas)))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_done |-> (vec_i.last == last_now))
   else $error("kur_mac_array: last beat flag out of step");
+
+  // Every layer takes its own row and at most one upper row in a cycle
+  for (genvar layer = 0; layer < Rows; layer++) begin : gen_layer_check
+    logic [Rows-1:0] upper_match;
+    for (genvar row = 0; row < Rows; row++) begin : gen_row
+      assign upper_match[row] = (row >= HalfRows) && (row != layer) && map_live[row][s3_phase] &&
+          (map_layer[row][s3_phase] == LayerW'(layer));
+    end
+    assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid && !s3_dl |-> $onehot0(
+        upper_match
+    ))
+    else $error("kur_mac_array: layer %0d summed from two upper rows", layer);
+  end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(vec_valid_i && dl_valid_q))
   else $error("kur_mac_array: uplink and downlink vectors at once");

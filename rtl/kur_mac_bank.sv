@@ -5,38 +5,39 @@ module kur_mac_bank
 #(
     parameter cfg_t Cfg = DefaultCfg,
     localparam int unsigned Cols = Cfg.array_macs / MaxLayers,
-    localparam int unsigned PhaseW = $clog2(MaxAntennas / Cols)
+    localparam int unsigned Phases = MaxAntennas / Cols,
+    localparam int unsigned PhaseW = $clog2(Phases)
 ) (
-    input  logic                                                  clk_i,
+    input  logic                                                    clk_i,
     // verilator lint_off SYNCASYNCNET
     // The reset also gates the assertions at the end of the module
-    input  logic                                                  rst_ni,
+    input  logic                                                    rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic                                                  job_start_i,
-    input  logic      [AntennaCountW-1:0]                         antennas_i,
-    input  logic                                                  shape8_i,
-    input  logic                                                  publish_i,
-    input  logic      [         CtxW-1:0]                         publish_ctx_i,
-    output logic                                                  h_rd_valid_o,
-    input  logic                                                  h_rd_ready_i,
-    output h_rd_req_t                                             h_rd_o,
-    input  logic                                                  h_data_valid_i,
-    input  logic      [        HRowW-1:0]                         h_data_i,
-    input  logic      [         CtxW-1:0]                         lookup_ctx_i,
-    output logic                                                  lookup_hit_o,
-    output logic                                                  lookup_bank_o,
-    input  logic                                                  issue_i,
-    input  logic                                                  issue_bank_i,
-    input  logic                                                  read_valid_i,
-    input  logic                                                  read_bank_i,
-    input  logic      [       PhaseW-1:0]                         read_phase_i,
-    output logic      [    MaxLayers-1:0][Cols-1:0][ComplexW-1:0] weight_o
+    input  logic                                                    job_start_i,
+    input  logic      [AntennaCountW-1:0]                           antennas_i,
+    input  logic      [    MaxLayers-1:0][Phases-1:0][  PhaseW-1:0] map_group_i,
+    input  logic      [    MaxLayers-1:0][Phases-1:0][  LayerW-1:0] map_layer_i,
+    input  logic      [    MaxLayers-1:0][Phases-1:0]               map_live_i,
+    input  logic                                                    publish_i,
+    input  logic      [         CtxW-1:0]                           publish_ctx_i,
+    output logic                                                    h_rd_valid_o,
+    input  logic                                                    h_rd_ready_i,
+    output h_rd_req_t                                               h_rd_o,
+    input  logic                                                    h_data_valid_i,
+    input  logic      [        HRowW-1:0]                           h_data_i,
+    input  logic      [         CtxW-1:0]                           lookup_ctx_i,
+    output logic                                                    lookup_hit_o,
+    output logic                                                    lookup_bank_o,
+    input  logic                                                    issue_i,
+    input  logic                                                    issue_bank_i,
+    input  logic                                                    read_valid_i,
+    input  logic                                                    read_bank_i,
+    input  logic      [       PhaseW-1:0]                           read_phase_i,
+    output logic      [    MaxLayers-1:0][  Cols-1:0][ComplexW-1:0] weight_o
 );
 
   localparam int unsigned Rows = MaxLayers;
-  localparam int unsigned Phases = MaxAntennas / Cols;
   localparam int unsigned Banks = 2;
-  localparam int unsigned HalfRows = Rows / 2;
 
   // ---------------------------------------------------------------------------
   // Publications not yet loaded
@@ -78,13 +79,19 @@ module kur_mac_bank
   logic [AntennaCountW-1:0] rsp_row_q;
   logic load_start;
   logic load_free_bank;
+  logic load_fill;
   logic load_write;
   logic load_done;
+  logic [HRowW-1:0] load_row;
 
+  // Every load writes all antenna positions, with zeros at or past A, so no
+  // weight that the array reads is left from power-up
   assign load_free_bank = bank_valid_q[0] ? 1'b1 : 1'b0;
   assign load_start = !load_busy_q && published_q[next_ctx_q] && !(&bank_valid_q);
-  assign load_write = load_busy_q && h_data_valid_i;
-  assign load_done = load_write && (rsp_row_q == antennas_i - 1'b1);
+  assign load_fill = (rsp_row_q >= antennas_i);
+  assign load_write = load_busy_q && (load_fill || h_data_valid_i);
+  assign load_done = load_write && (rsp_row_q == AntennaCountW'(MaxAntennas - 1));
+  assign load_row = load_fill ? '0 : h_data_i;
 
   always_comb begin
     load_take = '0;
@@ -150,23 +157,18 @@ module kur_mac_bank
     end
   end
 
-  // Write one H row into the weights of its antenna; the row holds eight
-  // 32-bit entries, I in the lower half
+  // Write one antenna into the slots that take its group, each with the
+  // entry of the slot's layer, or zero for a layer at or past N; the row
+  // holds eight 32-bit entries, I in the lower half
   for (genvar bank = 0; bank < Banks; bank++) begin : gen_bank
     always_ff @(posedge clk_i) begin
       if (load_write && (load_bank_q == 1'(bank))) begin
         for (int row = 0; row < Rows; row++) begin
-          for (int col = 0; col < Cols; col++) begin
-            for (int phase = 0; phase < Phases; phase++) begin
-              if (shape8_i) begin
-                if (rsp_row_q == AntennaCountW'(Cols * phase + col)) begin
-                  weight_q[bank][row][col][phase] <= h_data_i[ComplexW*row+:ComplexW];
-                end
-              end else if (phase < Phases / 2) begin
-                if (rsp_row_q == AntennaCountW'(AntennasPerBeat * phase + Cols * (row / HalfRows) + col))
-                begin
-                  weight_q[bank][row][col][phase] <= h_data_i[ComplexW*(row%HalfRows)+:ComplexW];
-                end
+          for (int phase = 0; phase < Phases; phase++) begin
+            for (int col = 0; col < Cols; col++) begin
+              if (rsp_row_q[AntennaW-1:0] == {map_group_i[row][phase], 3'(col)}) begin
+                weight_q[bank][row][col][phase] <= map_live_i[row][phase] ?
+                    load_row[ComplexW*map_layer_i[row][phase]+:ComplexW] : '0;
               end
             end
           end
@@ -239,6 +241,10 @@ module kur_mac_bank
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    h_data_valid_i |-> load_busy_q || job_start_i)
   else $error("kur_mac_bank: H row returned with no load running");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   h_data_valid_i && load_busy_q |-> !load_fill)
+  else $error("kur_mac_bank: H row returned after the zero fill began");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    bank_valid_q[0] && bank_valid_q[1] |-> bank_ctx_q[0] != bank_ctx_q[1])

@@ -203,8 +203,8 @@ module kur_subst
     end
   end
 
-  // Take a returning token, or a new vector into a free slot; a new vector
-  // is at step 0 and has no products, so the multipliers read lane A only
+  // Take a returning token, or a new vector into a free slot. A new vector has
+  // no products, so clear them; the slot's last token may never have been written
   always_ff @(posedge clk_i) begin
     if (en_i) begin
       automatic token_t token;
@@ -220,7 +220,7 @@ module kur_subst
       a1_token <= token;
       a1_x     <= token.entry[token.step[LayerW-1:0]];
       for (int m = 0; m < LaneAMults; m++) begin
-        a1_prod[m] <= product(a4_recirculate ? a4_coef[m] : '0, a4_token.entry[m]);
+        a1_prod[m] <= a4_recirculate ? product(a4_coef[m], a4_token.entry[m]) : '0;
       end
     end
   end

@@ -277,6 +277,8 @@ def write_case(path, name, seed, layers, antennas, group, channels, styles, ampl
 
 CASES = [
     # name, seed, layers, antennas, group, channels, channel styles, sample amplitude
+    # A small first case leaves most weight slots unloaded after reset
+    ("cold2", 10, 2, 12, 6, 3, ["normal"], 0),
     ("mixed8", 11, 8, 32, 12, 7, ["normal", "exp_shift", "huge", "small"], 0),
     ("mixed4", 12, 4, 32, 10, 6, ["normal", "exp_shift"], 0),
     ("odd3", 13, 3, 20, 9, 5, ["normal", "exp_shift", "small"], 0),
@@ -286,8 +288,15 @@ CASES = [
     ("two32", 17, 2, 32, 8, 5, ["normal"], 0),
     ("six24", 18, 6, 24, 8, 5, ["normal", "exp_shift"], 0),
     ("saturate", 19, 8, 32, 8, 6, ["tiny", "exp_low"], 0),
+    ("five32", 23, 5, 32, 9, 5, ["normal", "exp_shift", "huge"], 0),
+    ("six32", 24, 6, 32, 9, 5, ["normal", "exp_shift", "small"], 0),
+    ("five21", 25, 5, 21, 8, 5, ["normal", "exp_shift"], 0),
+    ("six25", 26, 6, 25, 8, 5, ["normal", "huge"], 0),
+    ("seven32", 29, 7, 32, 8, 4, ["normal", "exp_shift"], 0),
     ("rate8", 21, 8, 32, 96, 6, ["normal"], 3000.0),
     ("rate4", 22, 4, 32, 96, 6, ["normal"], 3000.0),
+    ("rate6", 27, 6, 32, 96, 6, ["normal"], 3000.0),
+    ("rate5", 28, 5, 32, 96, 6, ["normal"], 3000.0),
 ]
 
 

@@ -16,7 +16,7 @@ total_failed=0
 
 for bench in tb_linear tb_downlink tb_context; do
   echo "linear: building $bench"
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 0 \
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "${JOBS:-4}" \
     --top-module "$bench" -Mdir "$build/obj_$bench" -f "dv/unit/linear/$bench.f" \
     > "$build/$bench.build.log" 2>&1; then
     echo "linear: $bench does not build, see $build/$bench.build.log"

@@ -136,7 +136,7 @@ module tb_context;
       repeat ($urandom_range(3)) @(negedge clk);
       req_ready = 1'b1;
       channel   = int'((req.addr - job.chan_base) / job.chan_stride);
-      if (req.addr != job.chan_base + 64'(channel) * 64'(job.chan_stride)) begin
+      if (req.addr !== job.chan_base + 64'(channel) * 64'(job.chan_stride)) begin
         $error("fetch address %h is not a channel start", req.addr);
         mismatches++;
       end
@@ -224,12 +224,12 @@ module tb_context;
   int gram_expect_channel;
   int gram_row;
   always @(posedge clk) begin
-    if (start_valid && start_ready) begin
+    if (rst_n && start_valid && start_ready) begin
       gram_expect_channel = int'(start_channel);
       gram_row = 0;
     end
-    if (gram_data_valid) begin
-      if (gram_data != row_data(gram_expect_channel, gram_row)) begin
+    if (rst_n && gram_data_valid) begin
+      if (gram_data !== row_data(gram_expect_channel, gram_row)) begin
         $error("channel %0d row %0d read back wrong", gram_expect_channel, gram_row);
         mismatches++;
       end
@@ -242,7 +242,7 @@ module tb_context;
   int bank_reads;
   int references;
   always @(posedge clk) begin
-    if (bank_data_valid) bank_reads++;
+    if (rst_n && bank_data_valid) bank_reads++;
     if (rst_n) references <= references + int'(admit_valid) - int'(release_valid);
   end
 
@@ -279,7 +279,7 @@ module tb_context;
   endtask
 
   always @(posedge clk) begin
-    if (err_valid) begin
+    if (rst_n && err_valid) begin
       if (err.stop < job_stop) job_stop <= err.stop;
       err_count++;
       if (err.code != CodeChanReadError || int'(err.fault) != error_channel ||
@@ -296,6 +296,20 @@ module tb_context;
 
   int passed;
   int failed;
+
+  // End a hung run as a failed check
+  localparam longint unsigned WatchdogCycles = 1_000_000;
+  longint unsigned watchdog_count = 0;
+
+  always @(posedge clk) begin
+    watchdog_count <= watchdog_count + 1;
+    if (watchdog_count == WatchdogCycles) begin
+      failed++;
+      $display("FAIL watchdog: still running after %0d cycles", WatchdogCycles);
+      $display("%0d passed, %0d failed", passed, failed);
+      $fatal(1, "tb_context hung");
+    end
+  end
 
   task automatic check(bit ok, string what);
     if (ok) begin

@@ -313,6 +313,10 @@ module tb_downlink;
     if (rst_n && out_valid && out_ready) begin
       int beats;
       beats = (antennas + 7) / 8;
+      if ($isunknown(out_beat)) begin
+        $error("vector %0d beat %0d has unknown bits", out_vector, out_beat_index);
+        beat_errors++;
+      end
       for (int lane = 0; lane < 8; lane++) begin
         int antenna;
         bit kept;
@@ -359,7 +363,7 @@ module tb_downlink;
   // Check the saturation count and the context release of each vector
   always @(posedge clk) begin
     if (rst_n && sat_valid) begin
-      if (int'(sat_count) != sat_expect[sat_seen]) begin
+      if ($isunknown(sat_count) || int'(sat_count) != sat_expect[sat_seen]) begin
         $error("vector %0d: %0d saturated samples, expected %0d", sat_seen, sat_count,
                sat_expect[sat_seen]);
         sat_errors++;
@@ -370,7 +374,7 @@ module tb_downlink;
     if (rst_n && release_valid) begin
       int channel;
       channel = (sat_seen - 1) / group;
-      if (!sat_valid || int'(release_ctx) != channel % NumContexts) begin
+      if (!sat_valid || $isunknown(release_ctx) || int'(release_ctx) != channel % NumContexts) begin
         release_errors++;
       end
       released[channel]++;
@@ -383,6 +387,20 @@ module tb_downlink;
 
   int passed;
   int failed;
+
+  // End a hung run as a failed check
+  localparam longint unsigned WatchdogCycles = 2_000_000;
+  longint unsigned watchdog_count = 0;
+
+  always @(posedge clk) begin
+    watchdog_count <= watchdog_count + 1;
+    if (watchdog_count == WatchdogCycles) begin
+      failed++;
+      $display("FAIL watchdog: still running after %0d cycles", WatchdogCycles);
+      $display("%0d passed, %0d failed", passed, failed);
+      $fatal(1, "tb_downlink hung");
+    end
+  end
 
   task automatic check(bit ok, string what);
     if (ok) begin

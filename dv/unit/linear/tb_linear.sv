@@ -296,13 +296,17 @@ module tb_linear;
     if (rst_n && bvec_valid && bvec_ready) begin
       int vector;
       vector = int'(bvec.seq);
+      if ($isunknown(bvec)) begin
+        $error("b of vector %0d has unknown bits", b_seen);
+        b_errors++;
+      end
       if (vector != b_seen) begin
         $error("b out of order: got vector %0d, expected %0d", vector, b_seen);
         b_errors++;
       end
       for (int level = 0; level < MaxLayers; level++) begin
-        if (bvec.b[level].re != BW'(b_expect[vector][level][0]) ||
-            bvec.b[level].im != BW'(b_expect[vector][level][1])) begin
+        if (bvec.b[level].re !== BW'(b_expect[vector][level][0]) ||
+            bvec.b[level].im !== BW'(b_expect[vector][level][1])) begin
           if (b_errors < 10) begin
             $error("vector %0d level %0d: b = (%0d, %0d), expected (%0d, %0d)", vector, level,
                    $signed(bvec.b[level].re), $signed(bvec.b[level].im),
@@ -320,6 +324,10 @@ module tb_linear;
     if (rst_n && zvec_valid && zvec_ready) begin
       int vector;
       vector = int'(zvec.seq);
+      if ($isunknown(zvec)) begin
+        $error("z of vector %0d has unknown bits", z_seen);
+        z_errors++;
+      end
       if (vector != z_seen) begin
         $error("z out of order: got vector %0d, expected %0d", vector, z_seen);
         z_errors++;
@@ -329,8 +337,8 @@ module tb_linear;
         z_errors++;
       end
       for (int level = 0; level < MaxLayers; level++) begin
-        if (zvec.z[level].re != ZW'(z_expect[vector][level][0]) ||
-            zvec.z[level].im != ZW'(z_expect[vector][level][1])) begin
+        if (zvec.z[level].re !== ZW'(z_expect[vector][level][0]) ||
+            zvec.z[level].im !== ZW'(z_expect[vector][level][1])) begin
           if (z_errors < 10) begin
             $error("vector %0d level %0d: z = (%0d, %0d), expected (%0d, %0d)", vector, level,
                    $signed(zvec.z[level].re), $signed(zvec.z[level].im),
@@ -353,6 +361,20 @@ module tb_linear;
   int passed;
   int failed;
 
+  // End a hung run as a failed check
+  localparam longint unsigned WatchdogCycles = 2_000_000;
+  longint unsigned watchdog_count = 0;
+
+  always @(posedge clk) begin
+    watchdog_count <= watchdog_count + 1;
+    if (watchdog_count == WatchdogCycles) begin
+      failed++;
+      $display("FAIL watchdog: still running after %0d cycles", WatchdogCycles);
+      $display("%0d passed, %0d failed", passed, failed);
+      $fatal(1, "tb_linear hung");
+    end
+  end
+
   task automatic check(bit ok, string what);
     if (ok) begin
       passed++;
@@ -363,7 +385,18 @@ module tb_linear;
     end
   endtask
 
-  task automatic run_case(string dir, string name, bit random, real rate_limit);
+  // Array cycles per uplink vector: one beat a cycle up to four layers, then
+  // eight layer and antenna-group slots a cycle
+  function automatic int vector_cycles(int count, int antenna_count);
+    int groups;
+    groups = (antenna_count + 7) / 8;
+    if (count <= 4) begin
+      return (antenna_count + 15) / 16;
+    end
+    return (count * groups + 7) / 8;
+  endfunction
+
+  task automatic run_case(string dir, string name, bit random, bit check_rate);
     int start;
     load_case({dir, "/", name, ".txt"});
     random_mode   = random;
@@ -400,10 +433,12 @@ module tb_linear;
         name, layers, antennas, vectors_in, b_seen, z_seen, b_errors, z_errors);
     check(b_seen == channels * group && b_errors == 0, {name, " matched filter"});
     check(z_seen == channels * group && z_errors == 0, {name, " forward substitution"});
-    if (rate_limit > 0.0) begin
+    if (check_rate) begin
       real in_rate;
       real out_rate;
-      in_rate  = real'(last_in_cycle - first_in_cycle + 1) / real'(channels * group);
+      real rate_limit;
+      rate_limit = real'(vector_cycles(layers, antennas)) + 0.01;
+      in_rate = real'(last_in_cycle - first_in_cycle + 1) / real'(channels * group);
       out_rate = real'(last_out_cycle - first_out_cycle + 1) / real'(channels * group);
       $display("case %s: %0.3f cycles per vector at the input, %0.3f at the output (limit %0.2f)",
                name, in_rate, out_rate, rate_limit);
@@ -440,13 +475,9 @@ module tb_linear;
     ) == 1) begin
       if (name.substr(0, 3) == "rate") begin
         // Rate runs: no input gaps and no backpressure
-        if (name == "rate8") begin
-          run_case(dir, name, 1'b0, 4.0 + 0.01);
-        end else begin
-          run_case(dir, name, 1'b0, 2.0 + 0.01);
-        end
+        run_case(dir, name, 1'b0, 1'b1);
       end else begin
-        run_case(dir, name, 1'b1, 0.0);
+        run_case(dir, name, 1'b1, 1'b0);
       end
     end
     $fclose(list);
