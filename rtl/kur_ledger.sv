@@ -169,8 +169,10 @@ module kur_ledger
                    handoff_i && credit_wr_valid_i |-> handoff_slot_q != credit_wr_slot_i)
   else $error("kur_ledger: cap and credit written to one slot");
 
+  // The sampled reset in the antecedent keeps an attempt that starts in the
+  // last reset cycle from being checked by simulators that do not abort it
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !cap_valid_o && ahead_q != AheadLimit && !job_start_i |=> cap_valid_o)
+                   rst_ni && !cap_valid_o && ahead_q != AheadLimit && !job_start_i |=> cap_valid_o)
   else $error("kur_ledger: no cap one cycle after a slot became available");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) grant <= credit_limit_i)
