@@ -117,15 +117,29 @@ def run_batch(builder, definition, start_order="with_enable"):
 def abort_points(builder, plans):
     """Abort each job that asks for it once its first vectors are out."""
     c = builder.case
-    emitted = 0
+    beats = 0
     for plan in plans:
         completion = plan.result.completion
         if plan.abort_at is not None:
             c.comment(f"abort job seq {completion.seq} while it waits for the rest of its frame")
-            c.apb_poll(reg.VECTORS_OUT, emitted + plan.abort_at, 0xFFFFFFFF, builder.timeout())
+            c.command("wait_egress", beats + plan.abort_at * beats_per_vector(plan.descriptor), builder.timeout())
             c.apb_poll(reg.ACTIVE_SEQ, completion.seq, 0xFFFFFFFF, builder.timeout())
             c.apb_poll(reg.STATUS, 1, 1, builder.timeout())
             c.apb_write(reg.ABORT, reg.ABORT_REQUEST | ((completion.seq + 1) & 0xFFFF))
+            c.apb_write(reg.ABORT, reg.ABORT_REQUEST | (completion.seq & 0xFFFF))
+        if plan.spec.get("vectors_out_after") is not None:
+            count = plan.spec["vectors_out_after"]
+            c.comment(f"VECTORS_OUT while job seq {completion.seq} waits after its first {count} vectors")
+            c.command("wait_egress", beats + count * beats_per_vector(plan.descriptor), builder.timeout())
+            c.command("wait", 100)
+            previous = sum(p.result.completion.emitted for p in plans[: plans.index(plan)])
+            c.apb_read(reg.VECTORS_OUT, previous + count)
+            c.apb_read(reg.STATUS, 1, 1)
+        if plan.spec.get("abort_closed_while_next_runs"):
+            c.comment(f"abort naming job seq {completion.seq} after it closed, while the next job runs: no effect")
+            c.apb_poll(reg.JOBS_DONE, builder.model_jobs_before(plan) + 1, 0xFFFFFFFF, builder.timeout())
+            c.apb_poll(reg.ACTIVE_SEQ, completion.seq + 1, 0xFFFFFFFF, builder.timeout())
+            c.apb_poll(reg.STATUS, 1, 1, builder.timeout())
             c.apb_write(reg.ABORT, reg.ABORT_REQUEST | (completion.seq & 0xFFFF))
         if plan.spec.get("abort_after_end"):
             c.comment(f"abort job seq {completion.seq} after its completion: no effect")
@@ -136,7 +150,14 @@ def abort_points(builder, plans):
             c.command("wait", plan.spec["abort_wait"])
             c.apb_write(reg.ABORT, reg.ABORT_REQUEST | (completion.seq & 0xFFFF))
             break
-        emitted += completion.emitted
+        beats += len(plan.result.egress)
+
+
+def beats_per_vector(desc):
+    """Egress beats of one vector."""
+    if desc.uplink:
+        return -(-desc.bits_per_vector() // 32)
+    return -(-desc.antennas // 8)
 
 
 def finish(builder, timeout):
@@ -321,6 +342,12 @@ def recipe_registers(builder, definition):
 def recipe_reset(builder, definition):
     """A reset in mid-traffic, then jobs checked bit-exact."""
     c = builder.case
+    if definition.get("idle"):
+        reset_idle(builder, definition)
+        return
+    if definition.get("complete_before_reset"):
+        reset_after_job(builder, definition)
+        return
     mid_job = definition.get("mid_job", False)
     pre = definition.get("before_reset", {"dir": "ul", "layers": 2, "antennas": 32, "vectors": 8})
     plan = builder.add_job(dict(pre))
@@ -370,6 +397,158 @@ def recipe_reset(builder, definition):
     finish(builder, timeout)
 
 
+def reset_after_job(builder, definition):
+    """Jobs that complete, a reset, and the same kind of jobs again, all bit-exact."""
+    c = builder.case
+    first = [builder.add_job(dict(spec)) for spec in definition["before_reset"]]
+    plans = list(builder.ring)
+    builder.write_ring()
+    builder.run_jobs(plans, range(len(plans)))
+    check_expectations(builder, plans)
+    timeout = builder.timeout()
+    size = len(plans) + 1
+    builder.program_rings(size, size)
+    c.apb_write(reg.DESC_TAIL, len(plans))
+    c.apb_write(reg.CTRL, 1)
+    c.command("stream_start")
+    c.apb_poll(reg.CPL_TAIL, len(plans), 0xFFFF, timeout)
+    c.command("wait", definition.get("reset_after", 50))
+    c.egress_reset_mark()
+    builder.ingress_reset_mark()
+    c.command("reset", definition.get("reset_cycles", 4))
+    c.comment("access in the first cycle after reset")
+    c.apb_read(reg.JOBS_DONE, 0)
+    builder.model.reset()
+    builder.ring = []
+    builder.ring_base = SECOND_DESC_BASE
+    builder.cpl_base = SECOND_CPL_BASE
+    builder.cpl_slot = 0
+    builder.cursor = 0
+    for spec in expand_jobs(builder, definition):
+        builder.add_job(spec)
+    timeout += run_batch(builder, definition)
+    c.note(f"{len(first)} jobs complete, the block is reset while idle, and the jobs after the reset must "
+           "be bit-exact: nothing of the earlier jobs (channel banks, contexts, constants) may survive it.")
+    finish(builder, timeout)
+
+
+def reset_idle(builder, definition):
+    """Resets of an idle block, each followed by a write in its first cycle."""
+    c = builder.case
+    c.comment("registers that the resets must clear")
+    c.apb_write(reg.IRQ_ENABLE, 0x5)
+    c.apb_write(reg.DESC_SIZE, 7)
+    c.apb_write(reg.DESC_TAIL, 3)
+    for cycles in definition.get("reset_cycles_list", [1, 4]):
+        c.command("wait", 20)
+        c.command("reset", cycles)
+        c.comment("write in the first cycle after reset")
+        c.apb_write(reg.IRQ_ENABLE, 0x2)
+        c.apb_read(reg.IRQ_ENABLE, 0x2)
+        c.apb_read(reg.DESC_SIZE, 0)
+        c.apb_read(reg.DESC_TAIL, 0)
+        c.apb_read(reg.ID, 0x4B55524D)
+        c.apb_write(reg.DESC_SIZE, 7)
+        c.apb_write(reg.DESC_TAIL, 3)
+    c.command("wait", 20)
+    c.command("reset", 2)
+    for spec in expand_jobs(builder, definition):
+        builder.add_job(spec)
+    timeout = run_batch(builder, definition)
+    c.note("Resets of an idle block, each followed by an APB write in the first cycle after the release, "
+           "which must be held with wait states and then take effect; register values written before the "
+           "reset must be gone. The jobs after the last reset are checked bit-exact.")
+    finish(builder, timeout)
+
+
+def recipe_abort_sweep(builder, definition):
+    """One job per abort time around the job's natural end, each after a reset.
+
+    Every point runs the same kind of job from a fresh reset. The script
+    waits for the job's next to last vector to leave the egress, then for the
+    point's offset, and writes ABORT. The job's earlier vectors are exact. Its last vector and the
+    frame's closing beat are taken by an any_frame group, because the abort
+    either takes effect (code 8 and the error beat) or comes after the last
+    beat was presented (code 0). check_frame ties the record's code and
+    emitted count to the way the frame closed.
+    """
+    c = builder.case
+    spec = dict(definition["job"])
+    points = []
+    for sweep in definition["sweeps"]:
+        for offset in range(sweep["first"], sweep["last"] + 1, sweep["step"]):
+            points.append((offset, sweep.get("gap_before_last", 0)))
+    total_timeout = 0
+    for number, (offset, gap) in enumerate(points):
+        if number:
+            c.egress_reset_mark()
+            builder.ingress_reset_mark()
+            c.command("reset", 4)
+        builder.model.reset()
+        builder.ring = []
+        builder.cursor = 0
+        builder.cpl_slot = 0
+        builder.ring_base = DESC_BASE + 0x100 * number
+        builder.cpl_base = CPL_BASE + 0x40 * number
+        job = dict(spec)
+        vectors = job["vectors"]
+        if gap:
+            job["gap_after_vectors"] = vectors - 1
+            job["gap_cycles"] = gap
+        plan = builder.add_job(job)
+        builder.write_ring()
+        result, builder.cursor = builder.model.run_job(builder.ring_base, builder.model_beats, 0)
+        plan.result = result
+        desc = plan.descriptor
+        if result.completion.code != dsc.CODE_OK:
+            raise CaseError(f"{builder.name}: sweep job would end with code {result.completion.code}")
+        per_vector = len(result.egress) // vectors
+        for data, keep, last, user in result.egress[: per_vector * (vectors - 1)]:
+            c.egress_beat(data, last, user, keep)
+        c.egress_any_frame(1, per_vector + 1)
+        mask = bytearray(b"\xff" * dsc.RECORD_BYTES)
+        mask[6] = 0
+        mask[0x0C:0x14] = bytes(8)
+        c.expect_word(builder.cpl_base, int.from_bytes(result.completion.pack(), "little"),
+                      int.from_bytes(bytes(mask), "little"))
+
+        timeout = builder.timeout() + gap
+        total_timeout += timeout
+        c.comment(f"sweep point {number}: abort {offset} cycles after vector {vectors - 2} has left the egress"
+                  + (f", last vector {gap} cycles late" if gap else ""))
+        builder.program_rings(2, 2)
+        c.apb_write(reg.DESC_TAIL, 1)
+        c.apb_write(reg.CTRL, 1)
+        c.command("stream_start")
+        c.command("wait_egress", per_vector * (vectors - 1), timeout)
+        if offset:
+            c.command("wait", offset)
+        c.apb_write(reg.ABORT, reg.ABORT_REQUEST)
+        c.apb_poll(reg.CPL_TAIL, 1, 0xFFFF, timeout)
+        c.command("check_frame", f"{builder.cpl_base:x}", vectors - 1, per_vector, dsc.CODE_ABORTED)
+        c.apb_read(reg.JOBS_DONE, 1)
+        c.apb_read(reg.STATUS, 0, 0x7)
+
+    # An ordinary job after the last point, checked bit-exact
+    c.egress_reset_mark()
+    builder.ingress_reset_mark()
+    c.command("reset", 4)
+    builder.model.reset()
+    builder.ring = []
+    builder.cursor = 0
+    builder.cpl_slot = 0
+    builder.ring_base = DESC_BASE + 0x100 * len(points)
+    builder.cpl_base = CPL_BASE + 0x40 * len(points)
+    for job in definition.get("jobs_after", []):
+        builder.add_job(job)
+    timeout = run_batch(builder, definition)
+    c.note(f"{len(points)} sweep points, abort offsets "
+           + ", ".join(f"{s['first']} to {s['last']} step {s['step']}"
+                       + (f" with the last vector {s['gap_before_last']} cycles late" if s.get("gap_before_last") else "")
+                       for s in definition["sweeps"]))
+    finish(builder, total_timeout + timeout)
+
+
 def recipe_cpl_write_error(builder, definition):
     c = builder.case
     jobs = expand_jobs(builder, definition)
@@ -392,12 +571,13 @@ def recipe_cpl_write_error(builder, definition):
     c.command("drain", timeout)
     c.apb_poll(reg.CPL_TAIL, len(plans) % size, 0xFFFF, timeout)
     c.command("check_memory")
-    c.apb_read(reg.IRQ_STATUS, reg.IRQ_CPL_WR_ERR | reg.IRQ_DONE, reg.IRQ_CPL_WR_ERR | reg.IRQ_DONE)
+    c.apb_read(reg.IRQ_STATUS, builder.model.irq_status, 0x7)
+    c.apb_read(reg.JOBS_DONE, builder.model.jobs_done)
+    c.apb_read(reg.JOBS_FAILED, builder.model.jobs_failed)
     c.apb_read(reg.VECTORS_OUT, builder.model.vectors_out)
     c.apb_read(reg.NODES, builder.model.nodes)
     c.note(f"The completion write of job seq {index} gets SLVERR: CPL_WR_ERR must be set, CPL_TAIL must still "
-           "advance and the other jobs must complete bit-exact. JOBS_DONE is not compared (see the open question "
-           "on whether a refused record counts).")
+           "advance, the job still counts in JOBS_DONE, and the other jobs must complete bit-exact.")
     finish(builder, timeout)
 
 
@@ -429,6 +609,7 @@ RECIPES = {
     "registers": recipe_registers,
     "reset": recipe_reset,
     "cpl_write_error": recipe_cpl_write_error,
+    "abort_sweep": recipe_abort_sweep,
     "rate": recipe_rate,
 }
 

@@ -269,7 +269,7 @@ def check_preprocessing(args):
         h = np.round((rng.standard_normal((32, layers)) + 1j * rng.standard_normal((32, layers))) * rng.uniform(50, 3000))
         context = preprocess.preprocess(desc, h)
         # Gram matrix as specified, with the dd constants in place of exact d^2
-        pair = np.array([[preprocess.DD_SCALE[mods[m]][mods[n]] / 65536 for n in range(layers)] for m in range(layers)])
+        pair = np.array([[preprocess.DD_SCALE[mods[m]][mods[n]] / 2**24 for n in range(layers)] for m in range(layers)])
         gram = pair * (h.conj().T @ h + desc.rho / 256 * np.eye(layers)) * 2.0 ** (-2 * context.block_exp)
         r = np.array([[complex(*level.r[u]) for u in range(layers)] for level in context.levels]) / 2**16
         p = np.eye(layers)[:, context.perm]
@@ -278,7 +278,7 @@ def check_preprocessing(args):
         worst_inverse = max(worst_inverse, np.max(np.abs(np.array(context.inverse_diag) / 2**16 - exact) / exact))
         wrong_root += int(np.argmin(exact) != context.perm[-1] and np.sort(exact)[1] > 1.01 * np.sort(exact)[0])
     exact = [1.0 / k for k in (2, 10, 42, 170)]
-    worst_dd = max(abs(preprocess.DD_SCALE[m][m] / 65536 / exact[m] - 1) for m in range(4))
+    worst_dd = max(abs(preprocess.DD_SCALE[m][m] / 2**24 / exact[m] - 1) for m in range(4))
     report("Cholesky against float", worst_gram < 1e-3 and worst_inverse < 1e-2 and wrong_root == 0,
            f"{args.gram_channels} channels: R^H R off by {worst_gram:.1e} of the largest entry of the specified "
            f"Gram matrix (need 1e-3; the dd constants themselves differ from exact d^2 by up to {worst_dd:.1e}), "

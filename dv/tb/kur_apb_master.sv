@@ -89,7 +89,7 @@ module kur_apb_master
 
   // Keep pready low while the block is in reset
   always @(posedge clk_i) begin
-    if (!rst_ni && apb_rsp_i.pready !== 1'b0)
+    if (!rst_ni && reset_checks_armed && apb_rsp_i.pready !== 1'b0)
       check_failed("apb", $sformatf("pready is %b while rst_ni is low", apb_rsp_i.pready));
   end
 

@@ -379,8 +379,9 @@ module kur_axi_mem
 `ifndef SYNTHESIS
   // Keep every valid and ready low while the block is in reset
   always @(posedge clk_i) begin
-    if (!rst_ni && {axi_req_i.ar_valid, axi_req_i.aw_valid, axi_req_i.w_valid,
-                    axi_req_i.r_ready, axi_req_i.b_ready} !== '0)
+    if (!rst_ni && reset_checks_armed &&
+        {axi_req_i.ar_valid, axi_req_i.aw_valid, axi_req_i.w_valid, axi_req_i.r_ready,
+         axi_req_i.b_ready} !== '0)
       check_failed("memory", "an AXI valid or ready is not low while rst_ni is low");
   end
 

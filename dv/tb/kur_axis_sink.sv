@@ -16,6 +16,7 @@ module kur_axis_sink
   typedef enum {
     ExpectBeat,
     ExpectAny,
+    ExpectFrame,
     ExpectResetMark
   } expect_kind_e;
 
@@ -30,8 +31,16 @@ module kur_axis_sink
     logic [EgressDataW-1:0] data;
   } expect_t;
 
+  // How an 'any_frame' group ended, for the completion record check
+  typedef struct {
+    int line;
+    int unsigned data_beats;
+    bit error_beat;
+  } frame_outcome_t;
+
   // Expected beats and settings
   expect_t expected[$];
+  frame_outcome_t frame_outcomes[$];
   string source_path = "egress.txt";
   int position = 0;
   int unsigned any_count = 0;
@@ -40,6 +49,7 @@ module kur_axis_sink
 
   // Tallies for rate checks and cover points
   int unsigned beats_seen = 0;
+  int unsigned beats_since_reset = 0;
   int unsigned total_beats = 0;
   longint unsigned last_beat_cycle = 0;
   int unsigned stalls = 0;
@@ -82,7 +92,16 @@ module kur_axis_sink
           data: '0
       };
       word = first_word(text);
-      if (word == "any") begin
+      if (word == "any_frame") begin
+        item.kind = ExpectFrame;
+        if (word_count(
+                text
+            ) != 3 || $sscanf(
+                text, "any_frame %d %d", item.min_beats, item.max_beats
+            ) != 2 || item.min_beats == 0 || item.max_beats < item.min_beats)
+          check_failed("sink", $sformatf("%s line %0d: cannot parse '%s'", path, line, text));
+        total_beats += item.min_beats;
+      end else if (word == "any") begin
         item.kind = ExpectAny;
         if (word_count(text) == 2 && $sscanf(text, "any %d", item.min_beats) == 1) begin
           item.max_beats = item.min_beats;
@@ -132,11 +151,16 @@ module kur_axis_sink
     return 1;
   endfunction
 
+  // Every beat expected before the next reset mark has arrived
+  function automatic bit segment_complete();
+    return position >= expected.size() || expected[position].kind == ExpectResetMark;
+  endfunction
+
   function automatic int unsigned beats_left();
     int unsigned count = 0;
     for (int i = position; i < expected.size(); i++) begin
       if (expected[i].kind == ExpectBeat) count++;
-      if (expected[i].kind == ExpectAny) count += expected[i].min_beats;
+      if (expected[i].kind inside {ExpectAny, ExpectFrame}) count += expected[i].min_beats;
     end
     return count;
   endfunction
@@ -163,17 +187,24 @@ module kur_axis_sink
     beats_seen++;
     if (beats_seen % 1000 == 0) note("sink", $sformatf("%0d egress beats", beats_seen));
 
-    // Pass over reset marks, and close a range group ended by this beat
-    forever begin
-      while (position < expected.size() && expected[position].kind == ExpectResetMark) position++;
-      if (position < expected.size() && expected[position].kind == ExpectAny &&
-          any_count >= expected[position].min_beats && (beat.tlast || beat.tuser)) begin
-        position++;
-        any_count = 0;
-      end else begin
-        break;
-      end
+    // Close a range group ended by this beat
+    if (position < expected.size() && expected[position].kind == ExpectAny &&
+        any_count >= expected[position].min_beats && (beat.tlast || beat.tuser)) begin
+      position++;
+      any_count = 0;
     end
+
+    // The lines after a reset mark belong to the time after the reset
+    if (position < expected.size() && expected[position].kind == ExpectResetMark)
+      check_failed("sink", $sformatf(
+                   "beat %0d arrived before the reset of %s line %0d, past the lines before it, seen %s",
+                   index,
+                   source_path,
+                   expected[position].line,
+                   describe(
+                       beat.tuser, beat.tlast, beat.tkeep, beat.tdata
+                   )
+                   ));
 
     if (position >= expected.size())
       check_failed("sink", $sformatf(
@@ -185,6 +216,51 @@ module kur_axis_sink
                    )
                    ));
     item = expected[position];
+
+    // Count a beat of an 'any_frame' group, which ends with the frame's
+    // closing beat: an error beat or a data beat with TLAST
+    if (item.kind == ExpectFrame) begin
+      bit error_beat = beat.tuser === 1'b1;
+      any_beats++;
+      any_count++;
+      if (error_beat && (beat.tlast !== 1'b1 || beat.tkeep !== '1 || beat.tdata !== '0))
+        check_failed("sink", $sformatf(
+                     "beat %0d (%s line %0d, any_frame): tuser set on a beat that is not an error beat, seen %s",
+                     index,
+                     source_path,
+                     item.line,
+                     describe(
+                         beat.tuser, beat.tlast, beat.tkeep, beat.tdata
+                     )
+                     ));
+      if (beat.tlast === 1'b1) begin
+        if (any_count < item.min_beats)
+          check_failed("sink", $sformatf(
+                       "beat %0d (%s line %0d, any_frame): frame closed after %0d beats, expected %0d to %0d",
+                       index,
+                       source_path,
+                       item.line,
+                       any_count,
+                       item.min_beats,
+                       item.max_beats
+                       ));
+        frame_outcomes.push_back('{line: item.line,
+                                 data_beats: error_beat ? any_count - 1 : any_count,
+                                 error_beat: error_beat});
+        position++;
+        any_count = 0;
+      end else if (any_count == item.max_beats) begin
+        check_failed("sink", $sformatf(
+                     "beat %0d (%s line %0d, any_frame): no closing beat within %0d beats",
+                     index,
+                     source_path,
+                     item.line,
+                     item.max_beats
+                     ));
+      end
+      check_passed();
+      return;
+    end
 
     // Count a beat of an 'any' group, whose content is free
     if (item.kind == ExpectAny) begin
@@ -234,15 +310,17 @@ module kur_axis_sink
     if (!rst_ni) begin
       // Drop the expected rest of the interrupted frame when a reset mark says so
       if (running) begin
-        if (!complete()) resets_in_traffic++;
+        if (!segment_complete()) resets_in_traffic++;
         skip_to_reset_mark();
       end
       running = 0;
+      beats_since_reset = 0;
       axis_rsp_o <= '0;
     end else begin
       running = 1;
       if (axis_req_i.tvalid && axis_rsp_o.tready) begin
         last_beat_cycle = cycle;
+        beats_since_reset++;
         if (axis_req_i.tlast) frames++;
         if (axis_req_i.tuser) error_beats++;
         if (axis_req_i.tkeep != '1) partial_keeps++;
@@ -257,7 +335,7 @@ module kur_axis_sink
   // Protocol assertions on the block
 `ifndef SYNTHESIS
   always @(posedge clk_i) begin
-    if (!rst_ni && axis_req_i.tvalid !== 1'b0)
+    if (!rst_ni && reset_checks_armed && axis_req_i.tvalid !== 1'b0)
       check_failed("sink", $sformatf("m_axis tvalid is %b while rst_ni is low", axis_req_i.tvalid));
   end
 

@@ -147,14 +147,16 @@ module kur_axis_source
         stalls++;
       end
 
-      // Offer the next beat unless one is still waiting
+      // Offer the next beat unless one is still waiting. A reset mark holds
+      // the source until the reset, so that no beat meant for after it is
+      // sent before it.
       if (!axis_req_o.tvalid || accepted) begin
         request = '0;
-        while (position < items.size() && items[position].kind != ItemBeat) begin
-          if (items[position].kind == ItemGap) gap_left += items[position].cycles;
+        while (position < items.size() && items[position].kind == ItemGap) begin
+          gap_left += items[position].cycles;
           position++;
         end
-        if (started && position < items.size()) begin
+        if (started && position < items.size() && items[position].kind == ItemBeat) begin
           if (gap_left > 0) begin
             gap_left--;
           end else if (chance(random_state, gap_percent)) begin
@@ -175,7 +177,7 @@ module kur_axis_source
   // Protocol assertions on the block
 `ifndef SYNTHESIS
   always @(posedge clk_i) begin
-    if (!rst_ni && axis_rsp_i.tready !== 1'b0)
+    if (!rst_ni && reset_checks_armed && axis_rsp_i.tready !== 1'b0)
       check_failed("source", $sformatf("s_axis tready is %b while rst_ni is low", axis_rsp_i.tready
                    ));
   end

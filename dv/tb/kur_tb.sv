@@ -119,7 +119,7 @@ module kur_tb;
 
   // Interrupt checks and edges
   always @(posedge clk) begin
-    if (!rst_n && irq !== 1'b0)
+    if (!rst_n && reset_checks_armed && irq !== 1'b0)
       check_failed("tb", $sformatf("irq_o is %b while rst_ni is low", irq));
     if (rst_n && $isunknown(irq)) check_failed("tb", "irq_o unknown");
     if (rst_n && irq && !irq_before) irq_edges++;
@@ -331,6 +331,27 @@ module kur_tb;
     repeat (cycles) @(posedge clk);
   endtask
 
+  // Egress progress as a time reference that no register delay can shift
+  task automatic command_wait_egress(string line);
+    int unsigned beats;
+    longint unsigned limit;
+    longint unsigned start;
+    if (word_count(line) != 3 || $sscanf(line, "wait_egress %d %d", beats, limit) != 2)
+      bad_command(line);
+    start = cycle;
+    while (sink.beats_since_reset < beats) begin
+      if (cycle - start >= limit)
+        check_failed("sink", $sformatf(
+                     "wait_egress: %0d of %0d beats since the last reset after %0d cycles",
+                     sink.beats_since_reset,
+                     beats,
+                     limit
+                     ));
+      @(posedge clk);
+    end
+    check_passed();
+  endtask
+
   task automatic command_wait_irq(string line);
     longint unsigned limit;
     longint unsigned start;
@@ -375,6 +396,70 @@ module kur_tb;
       @(posedge clk);
     end
     note("sink", $sformatf("drained, %0d beats", sink.beats_seen));
+    check_passed();
+  endtask
+
+  // Completion record of a job whose frame an 'any_frame' group took: the
+  // code must be 0 when the frame closed on a data beat and CODE when it
+  // closed on the error beat, and emitted must count the frame's vectors
+  task automatic command_check_frame(string line);
+    logic [AxiAddrW-1:0] address;
+    int unsigned base;
+    int unsigned beats_per_vector;
+    int unsigned error_code;
+    logic [AxiDataW-1:0] record;
+    int unsigned code;
+    int unsigned emitted;
+    int unsigned expected_code;
+    int unsigned expected_emitted;
+    int line_number;
+    int unsigned data_beats;
+    bit error_beat;
+    string closing;
+    if (word_count(
+            line
+        ) != 5 || $sscanf(
+            line, "check_frame %h %d %d %d", address, base, beats_per_vector, error_code
+        ) != 4 || beats_per_vector == 0)
+      bad_command(line);
+    if (sink.frame_outcomes.size() == 0)
+      check_failed("tb", "check_frame: no any_frame group has closed yet");
+    line_number = sink.frame_outcomes[0].line;
+    data_beats  = sink.frame_outcomes[0].data_beats;
+    error_beat  = sink.frame_outcomes[0].error_beat;
+    void'(sink.frame_outcomes.pop_front());
+    record = axi_memory.peek(address);
+    code = int'(record[55:48]);
+    emitted = int'(record[127:96]);
+    expected_code = error_beat ? error_code : 0;
+    expected_emitted = base + data_beats / beats_per_vector;
+    closing = "a data beat";
+    if (error_beat) closing = "the error beat";
+    note("tb", $sformatf(
+         "egress.txt line %0d: frame closed by %s after %0d data beats, record %h: code %0d, emitted %0d",
+         line_number,
+         closing,
+         data_beats,
+         address,
+         code,
+         emitted
+         ));
+    if (data_beats % beats_per_vector != 0)
+      check_failed("tb", $sformatf(
+                   "check_frame %h: %0d data beats are not whole vectors of %0d beats",
+                   address,
+                   data_beats,
+                   beats_per_vector
+                   ));
+    if (code != expected_code || emitted != expected_emitted)
+      check_failed("tb", $sformatf(
+                   "check_frame %h: expected code %0d and emitted %0d, seen code %0d and emitted %0d",
+                   address,
+                   expected_code,
+                   expected_emitted,
+                   code,
+                   emitted
+                   ));
     check_passed();
   endtask
 
@@ -453,13 +538,16 @@ module kur_tb;
     $finish;
   endtask
 
-  // Count a run stopped from elsewhere, such as an assertion in the design
+  // Count a run stopped from elsewhere, such as an assertion in the design,
+  // as a failed check, and leave with a non-zero exit code
   final begin
     if (!summary_printed) begin
       checks_failed++;
-      $display("ERROR: case %s, cycle %0d: the run stopped before the end command", case_name,
+      $display("ERROR: [tb] case %s, cycle %0d: the run stopped before the end command", case_name,
                cycle);
       print_summary();
+      stop_is_fatal(1);
+      $fatal(1, "tb: run stopped early");
     end
   end
 
@@ -477,6 +565,7 @@ module kur_tb;
     // Give the asynchronous reset a falling edge before the first clock edge,
     // because a random initial state may already hold rst_n low
     ended = 0;
+    stop_is_fatal(0);
     rst_n = 1'b1;
     #1;
     rst_n = 1'b0;
@@ -491,7 +580,10 @@ module kur_tb;
     if (!found) check_failed("tb", $sformatf("%s is missing", path));
 
     // Bring the block and the models out of reset together
-    repeat (InitialResetCycles) @(posedge clk);
+    @(posedge clk);
+    @(negedge clk);
+    reset_checks_armed = 1;
+    repeat (InitialResetCycles - 1) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
 
@@ -506,10 +598,12 @@ module kur_tb;
         "poll": command_poll(lines[i]);
         "wait": command_wait(lines[i]);
         "wait_irq": command_wait_irq(lines[i]);
+        "wait_egress": command_wait_egress(lines[i]);
         "reset": command_reset(lines[i]);
         "stream_start": source.start();
         "drain": command_drain(lines[i]);
         "check_memory": command_check_memory();
+        "check_frame": command_check_frame(lines[i]);
         "end": begin
           finish_case();
           ended = 1;

@@ -12,6 +12,12 @@ package kur_tb_pkg;
 
   bit summary_printed = 0;
 
+  // Ports are checked in reset from the second clock edge of the first
+  // reset on. From a random initial state an asynchronous reset net inside
+  // the block may already be low, so it sees no falling edge and its flops
+  // take their reset values only at the first clock edge.
+  bit reset_checks_armed = 0;
+
   function automatic void print_summary();
     summary_printed = 1;
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
@@ -21,12 +27,23 @@ package kur_tb_pkg;
     checks_passed++;
   endfunction
 
+  // Choose whether $stop and $fatal exit the simulator at once. The run
+  // clears it at the start, so that an assertion in the design ends the
+  // simulation loop and the final block can still print the tally, and sets
+  // it again before its own $fatal, which must give a non-zero exit code.
+  function automatic void stop_is_fatal(bit fatal);
+`ifdef VERILATOR
+    $c("Verilated::threadContextp()->fatalOnError(", fatal, ");");
+`endif
+  endfunction
+
   // Report a failed check and end the run. The summary goes out before
   // $fatal so that the last line of a failing log still carries the tally.
   function automatic void check_failed(string source, string message);
     checks_failed++;
     $display("ERROR: [%s] case %s, cycle %0d: %s", source, case_name, cycle, message);
     print_summary();
+    stop_is_fatal(1);
     $fatal(1, "%s: check failed", source);
   endfunction
 

@@ -53,6 +53,13 @@ module kur_tb_stub_top
   int fault = 0;
   initial void'($value$plusargs("stub_fault=%d", fault));
 
+  // Fault 10 stands for an assertion of the block that stops the run
+  int unsigned active_cycles = 0;
+  always @(posedge clk_i) begin
+    if (rst_ni) active_cycles <= active_cycles + 1;
+    if (fault == 10 && active_cycles == 200) $error("planted assertion of the stand-in block");
+  end
+
   // Synchronized reset, released two cycles after rst_ni
   logic [1:0] reset_sync;
   logic active;
@@ -88,7 +95,7 @@ module kur_tb_stub_top
   ingress_req_t loopback[$];
   bit second_half;
 
-  assign irq_o = active && status[0];
+  assign irq_o = (fault == 9 && !rst_ni) || (active && status[0]);
 
   function automatic void plan_bursts(logic [AxiAddrW-1:0] base, int unsigned words,
                                       output burst_t bursts[$]);
@@ -272,6 +279,13 @@ module kur_tb_stub_top
         responses_left--;
         if (responses_left == 0) status[0] <= 1'b1;
       end
+      // Planted changes of a request that its ready holds back
+      if (fault == 6 && m_axi_req_o.ar_valid && !m_axi_rsp_i.ar_ready)
+        axi_request.ar.id[0] = !axi_request.ar.id[0];
+      if (fault == 7 && m_axi_req_o.aw_valid && !m_axi_rsp_i.aw_ready)
+        axi_request.aw.id[0] = !axi_request.aw.id[0];
+      if (fault == 8 && m_axi_req_o.w_valid && !m_axi_rsp_i.w_ready)
+        axi_request.w.data[0] = !axi_request.w.data[0];
       m_axi_req_o <= axi_request;
 
       // Stream loopback: each ingress beat leaves as two egress beats

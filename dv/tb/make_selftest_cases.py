@@ -170,6 +170,47 @@ def wildcard(root):
     case.write(root)
 
 
+def record_word(code, emitted):
+    """Completion record word with only the code and emitted fields set."""
+    return (code << 48) | (emitted << 96)
+
+
+def frames(root):
+    case = Case("frames", 21)
+    case.notes.append("Frames taken whole by 'any_frame' groups, each checked against a "
+                      "completion record in memory by check_frame.")
+    case.frame(10, 6)
+    case.frame(11, 4)
+    first = case.egress[:12]
+    second = case.egress[12:]
+    # The loopback sets TUSER on a frame's first beat, so that beat is exact
+    case.egress = [first[0], "any_frame 3 20", second[0], "any_frame 7 7"]
+    case.memory[0x9000] = record_word(0, 12)
+    case.memory[0x9020] = record_word(0, 8)
+    case.script += ["stream_start", "drain 20000", "check_frame 9000 1 1 8",
+                    "check_frame 9020 1 1 8", "end"]
+    case.write(root)
+
+
+def fail_frame_code(root):
+    case = Case("fail_frame_code", 22)
+    case.notes.append("Must fail: the frame closes on a data beat but the record holds code 8.")
+    case.frame(12, 3)
+    case.egress = [case.egress[0], "any_frame 1 6"]
+    case.memory[0x9000] = record_word(8, 6)
+    case.script += ["stream_start", "drain 20000", "check_frame 9000 0 1 8", "end"]
+    case.write(root)
+
+
+def fail_frame_short(root):
+    case = Case("fail_frame_short", 23)
+    case.notes.append("Must fail: the frame closes before the group's minimum beat count.")
+    case.frame(13, 3)
+    case.egress = [case.egress[0], "any_frame 7 9"]
+    case.script += ["stream_start", "drain 20000", "end"]
+    case.write(root)
+
+
 def fail_data(root):
     case = Case("fail_data", 15)
     case.notes.append("Must fail: one egress byte differs.")
@@ -228,8 +269,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--out", default="build/tb/selftest")
     root = parser.parse_args().out
-    for make in (basic, errors, reset, wildcard, fail_data, fail_memory, fail_watchdog,
-                 fail_drain, fail_rate, fail_parse):
+    for make in (basic, errors, reset, wildcard, frames, fail_data, fail_memory, fail_watchdog,
+                 fail_drain, fail_rate, fail_parse, fail_frame_code, fail_frame_short):
         make(root)
         print(f"wrote {os.path.join(root, make.__name__)}")
 

@@ -15,7 +15,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed$", re.MULTILINE)
 
-GOOD = ["basic", "errors", "reset", "wildcard"]
+GOOD = ["basic", "errors", "reset", "wildcard", "frames"]
 BAD = {
     "fail_data": "[sink]",
     "fail_memory": "[memory]",
@@ -23,6 +23,8 @@ BAD = {
     "fail_drain": "[sink]",
     "fail_rate": "[rate]",
     "fail_parse": "[script]",
+    "fail_frame_code": "[tb]",
+    "fail_frame_short": "[sink]",
 }
 # Planted faults of the stand-in block: case, checker and message that must catch each
 FAULTS = {
@@ -31,18 +33,31 @@ FAULTS = {
     3: ("basic", "[apb]", "pready is 1 while rst_ni is low"),
     4: ("basic", "[memory]", "wlast is 1 on beat 0"),
     5: ("basic", "[sink]", "tvalid is 1 while rst_ni is low"),
+    6: ("basic", "[memory]", "AR dropped or changed before arready"),
+    7: ("basic", "[memory]", "AW dropped or changed before awready"),
+    8: ("basic", "[memory]", "W dropped or changed before wready"),
+    9: ("basic", "[tb]", "irq_o is 1 while rst_ni is low"),
+    10: ("basic", "[tb]", "the run stopped before the end command"),
 }
 # The stand-in's own wait states, refused once the master is told to expect none
 WAIT_STATE_RUN = ("basic", "[apb]", "wait state on")
 RANDOM_SEEDS = [1, 2, 3]
 
 
-def run(command, log):
-    result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE,
-                            stderr=subprocess.STDOUT, text=True, errors="replace",
-                            timeout=300)
-    log.write_text(result.stdout)
-    return result.returncode, result.stdout
+def run(command, log, timeout=300):
+    # A time-out counts as a failed command, with whatever output it left
+    try:
+        result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT, text=True, errors="replace",
+                                timeout=timeout)
+        code, output = result.returncode, result.stdout
+    except subprocess.TimeoutExpired as expired:
+        output = expired.stdout or ""
+        if isinstance(output, bytes):
+            output = output.decode(errors="replace")
+        code, output = -1, output + f"\ntimed out after {timeout} s\n"
+    log.write_text(output)
+    return code, output
 
 
 def main():
@@ -60,7 +75,7 @@ def main():
                         "--timescale", "1ns/1ps", "--x-initial", "unique", "-DKUR_TB_STUB",
                         "--top-module", "kur_tb", "-f", "dv/tb/tb_stub.f",
                         "-Mdir", str(build / "obj"), "-o", "kur_tb_stub"],
-                       build / "build.log")
+                       build / "build.log", timeout=1800)
     if code != 0:
         print(output)
         print("0 passed, 1 failed")
@@ -93,8 +108,9 @@ def main():
             verdict = "ok" if good else f"FAILED (exit {code})"
         else:
             errors = [line for line in output.splitlines() if line.startswith("ERROR")]
+            # A failing run must still end with its tally for the regression runner
             good = (code != 0 and errors and errors[0].startswith(f"ERROR: {source[0]}") and
-                    source[1] in errors[0])
+                    source[1] in errors[0] and summaries and summaries[-1][1] != "0")
             verdict = "ok, failed as it must" if good else f"FAILED (exit {code}, {errors[:1]})"
         print(f"{name}: {verdict}", flush=True)
         if good:

@@ -104,6 +104,10 @@ class Case:
         """Beats whose content is free: exactly `low`, or `low` to `high`."""
         self.egress.append(("any", low, low if high is None else high))
 
+    def egress_any_frame(self, low, high):
+        """Beats up to and including the frame's closing beat, content free."""
+        self.egress.append(("any_frame", low, high))
+
     def egress_reset_mark(self):
         self.egress.append(("reset",))
 
@@ -142,6 +146,8 @@ class Case:
         for item in self.egress:
             if item[0] == "any":
                 egress.append(f"any {item[1]}" if item[1] == item[2] else f"any {item[1]} {item[2]}")
+            elif item[0] == "any_frame":
+                egress.append(f"any_frame {item[1]} {item[2]}")
             elif item[0] == "reset":
                 egress.append("reset")
             else:

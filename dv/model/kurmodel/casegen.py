@@ -265,6 +265,7 @@ class CaseBuilder:
                 continue
             record = completion.pack()
             mask = completion.mask()
+            self.model.record_written(self.cpl_base + 32 * self.cpl_slot)
             self.case.expect_word(
                 self.cpl_base + 32 * self.cpl_slot,
                 int.from_bytes(record, "little"),
@@ -300,6 +301,7 @@ class CaseBuilder:
             int.from_bytes(aborted.pack(), "little"),
             int.from_bytes(bytes(mask), "little"),
         )
+        self.model.record_written(self.cpl_base + 32 * self.cpl_slot)
         self.cpl_slot += 1
         self.model.jobs_failed += 1
         self.model.irq_status |= 2

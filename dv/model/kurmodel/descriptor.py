@@ -165,7 +165,6 @@ class Completion:
     emitted: int = 0
     nodes: int = 0
     saturated: int = 0
-    tag_known: bool = True
 
     def pack(self):
         return struct.pack(
@@ -181,11 +180,7 @@ class Completion:
         )
 
     def mask(self):
-        """Compare mask; the tag of an unread descriptor is left out."""
-        mask = bytearray(b"\xff" * RECORD_BYTES)
-        if not self.tag_known:
-            mask[4:6] = b"\0\0"
-        return bytes(mask)
+        return b"\xff" * RECORD_BYTES
 
     def describe(self):
         return (

@@ -1,19 +1,12 @@
 # Channel preprocessing
 
-import math
 from dataclasses import dataclass, field
 from decimal import Decimal, getcontext
 
 from .descriptor import UPLINK
 
 D_SCALE = [46341, 20724, 10112, 5026]
-DD_SCALE = [
-    [32768, 14654, 7151, 3554],
-    [14654, 6554, 3198, 1589],
-    [7151, 3198, 1560, 776],
-    [3554, 1589, 776, 386],
-]
-DD_UNIT = 65536
+DD_UNIT = 1 << 24
 
 R_MIN = -(1 << 17)
 R_MAX = (1 << 17) - 1
@@ -169,6 +162,14 @@ class Context:
         return [level.layer for level in self.levels]
 
 
+def pair_scale(mod_first, mod_second):
+    """dd of two modulations, unsigned Q1.24 from the Q1.16 d integers."""
+    return rnd(D_SCALE[mod_first] * D_SCALE[mod_second], 8)
+
+
+DD_SCALE = [[pair_scale(first, second) for second in range(4)] for first in range(4)]
+
+
 def dd(desc, m, n):
     if not desc.uplink:
         return DD_UNIT
@@ -201,15 +202,15 @@ def normalize(desc, hh):
         q_im = 256 * im
         p[m, n] = (scale * q_re, scale * q_im)
     pmax = max(p[l, l][0] for l in range(layers))
-    exp = (lz(pmax) - 24) // 2 if pmax > 0 else 0
-    shift = 4 + 2 * exp
+    exp = (lz(pmax) - 32) // 2 if pmax > 0 else 0
+    shift = 12 + 2 * exp
     g = {}
     for (m, n), (re, im) in p.items():
         if m == n:
             g[m, n] = (sat(rnd(re, shift), 0, G_MAX), 0)
         else:
             g[m, n] = (sat(rnd(re, shift), -G_MAX, G_MAX), sat(rnd(im, shift), -G_MAX, G_MAX))
-    w = [sat(rnd(dd(desc, l, l) * desc.rho, 8 + 2 * exp), 0, R_MAX) for l in range(layers)]
+    w = [sat(rnd(dd(desc, l, l) * desc.rho, 16 + 2 * exp), 0, R_MAX) for l in range(layers)]
     return exp, g, w
 
 
@@ -246,7 +247,8 @@ def factorize(desc, g, w, held=None, track=False, number=1):
                 re, im = _entry(store, pivot, m)
                 v[m] = (sat(rnd(re * y, 20), R_MIN, R_MAX), sat(rnd(im * y, 20), R_MIN, R_MAX))
         r_diag = sat(rnd(value * y, 20), R_MIN, R_MAX)
-        e_diag = sat(r_diag - rnd(w[pivot] * y, 16), R_MIN, R_MAX)
+        c_diag = sat(rnd(w[pivot] * y, 16), R_MIN, R_MAX)
+        e_diag = sat(r_diag - c_diag, R_MIN, R_MAX)
         levels.append(Level(r=None, inv_r=y, e=e_diag, w=w[pivot], layer=pivot, mod=desc.mods[pivot] if desc.uplink else 0))
         vectors.append((r_diag, v))
 
@@ -319,6 +321,3 @@ def preprocess(desc, h, constants=None):
         h=h,
     )
 
-
-def dd_formula(k_first, k_second):
-    return math.floor(65536 / math.sqrt(k_first * k_second) + 0.5)

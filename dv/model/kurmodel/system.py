@@ -97,7 +97,7 @@ class Subsystem:
         self.seq += 1
         raw = self.memory.read_bytes(desc_address, dsc.DESCRIPTOR_BYTES)
         if self.memory.read_fails(desc_address, desc_address + dsc.DESCRIPTOR_BYTES - 1):
-            completion = dsc.Completion(seq, 0, dsc.CODE_DESC_READ_ERROR, 0, tag_known=False)
+            completion = dsc.Completion(seq, 0, dsc.CODE_DESC_READ_ERROR, 0)
             return self._close(completion, [], "descriptor read error"), cursor
 
         desc = decode_descriptor(raw)
@@ -174,8 +174,18 @@ class Subsystem:
         self.vectors_out += completion.emitted
         self.nodes += completion.nodes
         self.saturated += completion.saturated
-        self.irq_status |= 1 | (2 if completion.code != dsc.CODE_OK else 0)
+        self.irq_status |= 2 if completion.code != dsc.CODE_OK else 0
         return JobResult(completion, egress, reason)
+
+    def record_written(self, address):
+        """Interrupt status after the completion write at `address`.
+
+        An error response sets CPL_WR_ERR instead of DONE; the job still
+        counts in JOBS_DONE and the ring still advances.
+        """
+        failed = self.memory.write_fails(address, address + dsc.RECORD_BYTES - 1)
+        self.irq_status |= 4 if failed else 1
+        return not failed
 
 
 class PivotError(Exception):
