@@ -413,8 +413,17 @@ module kur_dma
     assert (MaxReads >= 1 && MaxReads < (1 << ReadCountW))
     else $fatal(1, "kur_dma: bad read limit");
 
-  // Nothing starts in reset or in the first cycle after it
-  assert property (disable iff (1'b0) !run_q |-> !axi_req_o.ar_valid && !axi_req_o.aw_valid &&
+  // Nothing starts in reset or in the first cycle after it. The first clock
+  // edge in reset is skipped, as a reset that is already low at time zero
+  // reaches the flops in simulation only at that edge.
+  // verilator lint_off PROCASSINIT
+  // Simulation-only flag, so its start value is given where it is declared
+  bit reset_seen_q = 1'b0;
+  // verilator lint_on PROCASSINIT
+  always @(posedge clk_i) reset_seen_q <= !rst_ni;
+
+  assert property (disable iff (1'b0) !run_q && (rst_ni || reset_seen_q) |->
+                   !axi_req_o.ar_valid && !axi_req_o.aw_valid &&
                    !axi_req_o.w_valid && !axi_req_o.r_ready && !axi_req_o.b_ready)
   else $error("kur_dma: AXI valid or ready high in reset");
 
