@@ -648,7 +648,12 @@ emitted in order.
 
 A channel that fails is not used, and no vector of it or after it is
 admitted. Preprocessing of a channel at or past the stop position is
-abandoned. The completion record's ``emitted`` field is the number of
+abandoned, and such a channel is not fetched at all. Note that a channel
+whose first vector equals a stop position already kept is therefore never
+read, so a channel read or pivot error that would tie with a kept stream or
+abort error at that position is not raised, while the same error raised
+first wins the tie by its lower code. That one tie is the only case in which
+the code depends on the order of detection. The completion record's ``emitted`` field is the number of
 vectors emitted, which equals the stop position except for an aborted job,
 whose count is set by when the abort took effect.
 
@@ -663,8 +668,9 @@ because a presented beat cannot be withdrawn. An abort that takes effect records
 code 8 with the stop position at the number of vectors admitted so far,
 unless an error with a smaller stop position is already kept.
 
-After an abort every vector already admitted is still emitted, but its
-search ends at its next step as if its node cap were reached. A vector whose
+After an abort that takes effect, whether or not it records code 8, every
+vector already admitted is still emitted, but its search ends at its next
+step as if its node cap were reached. A vector whose
 search had found no leaf yet is emitted with all-zero LLRs. The LLR values of
 an aborted job's vectors therefore depend on timing; their number does not
 exceed the admitted count and is reported in ``emitted``.
