@@ -99,6 +99,11 @@ children of a node at level ``l + 1`` (or the root symbols, for
 for the I dimension and its imaginary part for the Q dimension. Residuals fit
 28-bit signed integers and are never rounded.
 
+Only ``Res[l][l - 1]`` is ever scored, so the engine forms it in one step as
+``Z[l - 1]`` less the sum of ``Rc[l - 1][m] * X[m]`` over the visited levels
+m from l to ``N - 1``, and keeps it with level ``l - 1`` for the siblings
+that follow. Because the arithmetic is exact, this is the same integer.
+
 Metric
 ------
 
@@ -274,8 +279,11 @@ seen. The nodes used is the node count, which never exceeds the cap. Because
 the base budget is at least N, every vector that is not aborted reaches a
 leaf. An aborted path that has no hypothesis yet returns a record with
 ``has_counter`` set and ``diff`` zero on every bit, which gives zero LLRs.
-Aborted paths are not bit-exact against a model, because the step at which
-the abort is seen depends on engine timing.
+An aborted path that has a hypothesis returns its current hypothesis and
+counters. The step at which the abort is seen depends on engine timing, so
+an aborted record is not bit-exact against a model by itself. It is exact
+given its node count: the record equals the one the same search holds after
+that many visiting steps (for ``N = 1``, after the start).
 
 Result record
 -------------
@@ -342,7 +350,9 @@ Engine interface
      - clock and active-low asynchronous reset
    * - ``job_i``
      - in
-     - job constants (``layers``, ``tuple``)
+     - job constants (``layers``, ``tuple``), registered in the engine, so
+       they must be set at least one cycle before the job's first hand-off
+       and held until the engine is idle
    * - ``abort_i``
      - in
      - level, ends every busy path at its next step
@@ -363,13 +373,19 @@ Six paths share a six-stage step pipeline, so each path takes one step every
 six cycles and the engine visits up to one node per cycle. The engine keeps a
 copy of every context slot and overwrites a slot's level when a broadcast
 beat for it arrives. A vector must not be handed off until four cycles after
-the last beat of its context's broadcast.
+the last beat of its context's broadcast, which the engine checks with an
+assertion.
 
 ``start_ready_o`` is high in a cycle when the path whose step begins in that
-cycle is idle, or ends in that step and its result fits in the result FIFO.
-That path then starts the new vector in the same step, so a path that ends
-takes no step of its own between two vectors. A path whose result does not
-fit waits, step by step, until it does. Result records leave the FIFO in the
-order in which paths ended, beat by beat, and the beats of one record are
-never interleaved with another. ``idle_o`` is high when every path is idle and
-the FIFO is empty.
+cycle is idle, or ends in that step and the result FIFO takes its record in
+that cycle. That path then starts the new vector in the same step, so a path
+that ends takes no step of its own between two vectors.
+
+When the FIFO is full, the record of the ending path stays offered to it,
+unchanged, until it is taken. The path has ended, takes no further step and
+does not start a new vector before the cycle in which the record is taken. While that record waits, every other
+path that reaches its end waits too, step by step, without visiting a node,
+and ends at its first step after the record has been taken. Result records
+leave the FIFO in the order in which paths ended, beat by beat, and the beats
+of one record are never interleaved with another. ``idle_o`` is high when
+every path is idle and no record waits in or for the FIFO.

@@ -39,6 +39,7 @@ module kur_tse
   localparam logic [PathIdxW-1:0] LastPath = PathIdxW'(Paths - 1);
 
   typedef logic [PathIdxW-1:0] path_t;
+  // Per-bit state in record order (bit j in entry j mod 8 of group j div 8)
   typedef logic [MaxLayers-1:0][7:0] bits_t;
   typedef logic [MaxLayers-1:0][7:0][DiffW-1:0] diffs_t;
   typedef ptr_t [MaxPam-1:0] ptrs_t;
@@ -86,8 +87,9 @@ module kur_tse
   metric_t parent_q[Paths][MaxLayers];
   symbol_t symbol_q[Paths][MaxLayers];
 
-  // Residual row l holds rows below l with levels l and up cancelled
-  res_cplx_t [MaxLayers-1:0] res_above[MaxLayers+1];
+  // Received vector, and the dimension value each level was activated with
+  z_cplx_t [MaxLayers-1:0] z_q[Paths];
+  res_cplx_t level_a_q[Paths][MaxLayers];
 
   // ---------------------------------------------------------------------------
   // Pipeline registers
@@ -101,6 +103,7 @@ module kur_tse
     logic [LayerW-1:0] level;
     logic [LayerW-1:0] low;
     logic leaf;
+    logic [BitW:0] total;
     metric_t metric;
     symbol_t symbol;
     pam_idx_t row;
@@ -114,13 +117,14 @@ module kur_tse
   // The visited symbol and row are not needed in the last stage
   step_t s5_q;
   // verilator lint_on UNUSEDSIGNAL
-  z_cplx_t [MaxLayers-1:0] s1_z_q;
 
   res_cplx_t s2_sib_q;
   res_cplx_t s2_low_q;
 
   order_t s3_low_order_q;
   order_t s4_low_order_q;
+  pam_idx_t s4_near_pos_i_q;
+  pam_idx_t s4_near_pos_q_q;
   order_t s5_low_order_q;
   mod_e s3_low_mod_q;
   mod_e s4_low_mod_q;
@@ -137,29 +141,45 @@ module kur_tse
 
   logic s0_busy;
   logic s0_ending;
+  logic s0_end;
+  logic s0_held;
   logic s0_found;
   logic [LayerW-1:0] s0_level;
   logic s0_free;
   logic s0_start;
   logic s0_visit;
+  logic [CtxW-1:0] s0_ctx;
+  logic [LayerW-1:0] s0_low;
 
   // Result FIFO
   logic fifo_in_valid;
   logic fifo_in_ready;
   record_t fifo_in;
+  logic hold_valid_q;
+  path_t hold_path_q;
+  path_t record_path;
   logic fifo_out_valid;
   logic fifo_out_ready;
   record_t fifo_out;
   logic [BeatCountW-1:0] beat_q;
 
-  assign layers = job_i.layers;
-  assign tuple_size = job_i.tuple;
+  // Register the job constants to keep the port off the step's paths. They
+  // hold for the whole job, which must be set a cycle before its first hand-off.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      layers <= '0;
+      tuple_size <= '0;
+    end else begin
+      layers <= job_i.layers;
+      tuple_size <= job_i.tuple;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Context copy
   // ---------------------------------------------------------------------------
 
-  r_cplx_t [MaxLayers-1:0] column;
+  r_cplx_t [MaxLayers-1:0] s1_row;
   level_const_t sib_const;
   level_const_t low_const;
   logic [NumContexts-1:0][DiffW-1:0] ctx_clip;
@@ -168,7 +188,7 @@ module kur_tse
   logic [DiffW-1:0] step_clip;
   mod_e [MaxLayers-1:0] step_mods;
 
-  assign rec_mods  = ctx_mods[ctx_q[turn_q]];
+  assign rec_mods  = ctx_mods[ctx_q[record_path]];
   assign step_clip = ctx_clip[s4_q.ctx];
   assign step_mods = ctx_mods[s4_q.ctx];
 
@@ -177,14 +197,15 @@ module kur_tse
       .rst_ni(rst_ni),
       .bcast_valid_i(bcast_valid_i),
       .bcast_i(bcast_i),
-      .col_ctx_i(s1_q.ctx),
-      .col_level_i(s1_q.level),
-      .col_o(column),
-      .sib_ctx_i(s2_q.ctx),
-      .sib_level_i(s2_q.level),
+      .row_valid_i(s0_visit || s0_start),
+      .row_ctx_i(s0_ctx),
+      .row_level_i(s0_low),
+      .row_o(s1_row),
+      .sib_ctx_i(s1_q.ctx),
+      .sib_level_i(s1_q.level),
       .sib_o(sib_const),
-      .low_ctx_i(s2_q.ctx),
-      .low_level_i(s2_q.low),
+      .low_ctx_i(s1_q.ctx),
+      .low_level_i(s1_q.low),
       .low_o(low_const),
       .clip_o(ctx_clip),
       .mods_o(ctx_mods)
@@ -219,42 +240,54 @@ module kur_tse
   assign s0_ending = s0_busy && (abort_q[turn_q] || abort_i || !s0_found
                                  || (nodes_q[turn_q] == cap_q[turn_q]));
   assign s0_visit = s0_busy && !s0_ending;
-  assign s0_free = !s0_busy || (s0_ending && fifo_in_ready);
+
+  // An ending path offers its record only while no earlier record is held
+  assign s0_end = s0_ending && !hold_valid_q;
+  assign s0_held = hold_valid_q && (hold_path_q == turn_q);
+  assign s0_free = (!s0_busy && !s0_held) || ((s0_end || s0_held) && fifo_in_ready);
   assign start_ready_o = s0_free;
   assign s0_start = s0_free && start_valid_i;
-  assign fifo_in_valid = s0_ending;
 
-  // Pack the ending path's record in tree order, leaf level first
+  // A record the FIFO refused stays offered from the ended path's state until
+  // it is taken, because the turn moves on every cycle. The path is not
+  // restarted before that, so its state cannot change under the offer.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= 1'b0;
+      hold_path_q  <= '0;
+    end else if (hold_valid_q) begin
+      hold_valid_q <= !fifo_in_ready;
+    end else if (s0_end && !fifo_in_ready) begin
+      hold_valid_q <= 1'b1;
+      hold_path_q  <= turn_q;
+    end
+  end
+
+  assign record_path   = hold_valid_q ? hold_path_q : turn_q;
+  assign fifo_in_valid = hold_valid_q || s0_end;
+
+  // Copy the ending path's record, which is kept in record order
   always_comb begin
-    int unsigned offset;
-    int unsigned total;
+    logic [BitW:0] total;
     logic has_leaf;
-    has_leaf = hyp_valid_q[turn_q];
+    has_leaf = hyp_valid_q[record_path];
+    total = vector_bits(rec_mods, layers);
     fifo_in = '0;
-    fifo_in.head.slot = slot_q[turn_q];
-    fifo_in.head.ctx = ctx_q[turn_q];
-    fifo_in.head.nodes = nodes_q[turn_q];
-    offset = 0;
-    for (int l = 0; l < MaxLayers; l++) begin
-      for (int s = 0; s < 8; s++) begin
-        logic [5:0] bit_index;
-        bit_index = 6'(offset + s);
-        if ((l < int'(layers)) && (s < 2 * pam_bits(rec_mods[l]))) begin
-          if (has_leaf) begin
-            fifo_in.head.hyp[bit_index] = hyp_q[turn_q][l][s];
-            fifo_in.head.has_counter[bit_index] = has_q[turn_q][l][s];
-            fifo_in.diff[bit_index[5]][bit_index[4:0]] = has_q[turn_q][l][s] ? diff_turn[l][s] : '0;
-          end else begin
-            fifo_in.head.has_counter[bit_index] = 1'b1;
-          end
+    fifo_in.head.slot = slot_q[record_path];
+    fifo_in.head.ctx = ctx_q[record_path];
+    fifo_in.head.nodes = nodes_q[record_path];
+    for (int j = 0; j < MaxBits; j++) begin
+      if (j < int'(total)) begin
+        if (has_leaf) begin
+          fifo_in.head.hyp[j] = hyp_q[record_path][j/8][j%8];
+          fifo_in.head.has_counter[j] = has_q[record_path][j/8][j%8];
+          fifo_in.diff[j/32][j%32] = has_q[record_path][j/8][j%8] ? diff_turn[j/8][j%8] : '0;
+        end else begin
+          fifo_in.head.has_counter[j] = 1'b1;
         end
       end
-      if (l < int'(layers)) begin
-        offset = offset + 2 * pam_bits(rec_mods[l]);
-      end
     end
-    total = offset;
-    fifo_in.head.beats = BeatCountW'((total + 15) >> 4);
+    fifo_in.head.beats = BeatCountW'((32'(total) + 15) >> 4);
   end
 
   // Path control state
@@ -272,7 +305,7 @@ module kur_tse
       if (abort_i) begin
         abort_q <= busy_q;
       end
-      if (s0_ending && fifo_in_ready) begin
+      if (s0_end) begin
         busy_q[turn_q]  <= 1'b0;
         abort_q[turn_q] <= 1'b0;
       end
@@ -290,7 +323,10 @@ module kur_tse
     end
   end
 
-  // Launch the step
+  // Launch the step, and read the context row of the lower level at once
+  assign s0_ctx = s0_start ? start_i.ctx : ctx_q[turn_q];
+  assign s0_low = s0_start ? LayerW'(layers - 1'b1) : s0_level - 1'b1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_q <= '0;
@@ -298,10 +334,11 @@ module kur_tse
       s1_q.valid <= s0_visit || s0_start;
       s1_q.start <= s0_start;
       s1_q.path <= turn_q;
-      s1_q.ctx <= s0_start ? start_i.ctx : ctx_q[turn_q];
+      s1_q.ctx <= s0_ctx;
       s1_q.level <= s0_level;
-      s1_q.low <= s0_start ? LayerW'(layers - 1'b1) : s0_level - 1'b1;
+      s1_q.low <= s0_low;
       s1_q.leaf <= s0_start ? (layers == LayerCountW'(1)) : (s0_level == LayerW'(1));
+      s1_q.total <= vector_bits(ctx_mods[s0_ctx], layers);
       s1_q.metric <= s0_start ? '0 : next_metric_q[turn_q][s0_level];
       s1_q.symbol <= next_symbol_q[turn_q][s0_level];
       s1_q.row <= next_row_q[turn_q][s0_level];
@@ -310,67 +347,63 @@ module kur_tse
 
   always_ff @(posedge clk_i) begin
     if (s0_start) begin
-      s1_z_q <= start_i.z;
+      z_q[turn_q] <= start_i.z;
+    end
+  end
+
+  // Decode the symbol of every level for the cancellation a stage early: the
+  // visited symbols above, and the child visited in this step
+  logic signed [MaxLayers-1:0][5:0] s1_value_i_q;
+  logic signed [MaxLayers-1:0][5:0] s1_value_q_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int m = 0; m < MaxLayers; m++) begin
+      symbol_t symbol;
+      mod_e mod;
+      mod = ctx_mods[s0_ctx][m];
+      symbol = (m == int'(s0_level)) ? next_symbol_q[turn_q][s0_level] : symbol_q[turn_q][m];
+      s1_value_i_q[m] <= pam_value(mod, symbol.index_i);
+      s1_value_q_q[m] <= pam_value(mod, symbol.index_q);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 1: cancel the visited symbol from every lower row
+  // Stage 1: cancel the visited symbols from the lower row
   // ---------------------------------------------------------------------------
 
-  res_cplx_t [MaxLayers-1:0] s1_above;
-  res_cplx_t [MaxLayers-1:0] s1_res;
   res_cplx_t s1_low;
   res_cplx_t s1_sib;
-  mod_e s1_mod;
 
-  assign s1_mod = ctx_mods[s1_q.ctx][s1_q.level];
-
+  // The lower level's value is its row of z less the row of R times the
+  // symbols visited on the way down. Recomputing it every step replaces a
+  // stored triangle of residuals per path.
   always_comb begin
-    logic signed [5:0] value_i;
-    logic signed [5:0] value_q;
-    s1_above = res_above[int'(s1_q.level)+1];
-    value_i  = pam_value(s1_mod, s1_q.symbol.index_i);
-    value_q  = pam_value(s1_mod, s1_q.symbol.index_q);
-    for (int k = 0; k < MaxLayers; k++) begin
+    s1_low.re = ResW'(z_q[s1_q.path][s1_q.low].re);
+    s1_low.im = ResW'(z_q[s1_q.path][s1_q.low].im);
+    for (int m = 0; m < MaxLayers; m++) begin
+      logic signed [5:0] value_i;
+      logic signed [5:0] value_q;
       logic signed [ResW-1:0] prod_re;
       logic signed [ResW-1:0] prod_im;
-      prod_re = ResW'(column[k].re) * ResW'(value_i) - ResW'(column[k].im) * ResW'(value_q);
-      prod_im = ResW'(column[k].re) * ResW'(value_q) + ResW'(column[k].im) * ResW'(value_i);
-      s1_res[k].re = s1_above[k].re - prod_re;
-      s1_res[k].im = s1_above[k].im - prod_im;
-    end
-    s1_sib = s1_above[s1_q.level];
-    if (s1_q.start) begin
-      s1_low.re = ResW'(s1_z_q[s1_q.low].re);
-      s1_low.im = ResW'(s1_z_q[s1_q.low].im);
-    end else begin
-      s1_low = s1_res[s1_q.low];
-    end
-  end
-
-  // Residual rows, one array per row
-  for (genvar r = 1; r <= MaxLayers; r++) begin : gen_res
-    res_cplx_t [r-1:0] row_q[Paths];
-
-    always_ff @(posedge clk_i) begin
-      if (s1_q.valid && s1_q.start && (int'(layers) == r)) begin
-        for (int k = 0; k < r; k++) begin
-          row_q[s1_q.path][k].re <= ResW'(s1_z_q[k].re);
-          row_q[s1_q.path][k].im <= ResW'(s1_z_q[k].im);
-        end
-      end else if (s1_q.valid && !s1_q.start && (int'(s1_q.level) == r)) begin
-        row_q[s1_q.path] <= s1_res[r-1:0];
+      value_i = s1_value_i_q[m];
+      value_q = s1_value_q_q[m];
+      prod_re = ResW'(s1_row[m].re) * ResW'(value_i) - ResW'(s1_row[m].im) * ResW'(value_q);
+      prod_im = ResW'(s1_row[m].re) * ResW'(value_q) + ResW'(s1_row[m].im) * ResW'(value_i);
+      if (!s1_q.start && (m >= int'(s1_q.level)) && (m < int'(layers))) begin
+        s1_low.re = s1_low.re - prod_re;
+        s1_low.im = s1_low.im - prod_im;
       end
     end
-
-    always_comb begin
-      res_above[r] = '0;
-      res_above[r][r-1:0] = row_q[s1_q.path];
-    end
+    s1_sib = level_a_q[s1_q.path][s1_q.level];
   end
 
-  assign res_above[0] = '0;
+  // Keep the value the lower level starts with, for its later siblings. It is
+  // written from its stage 2 register to keep the fan-out off the sum.
+  always_ff @(posedge clk_i) begin
+    if (s2_q.valid) begin
+      level_a_q[s2_q.path][s2_q.low] <= s2_low_q;
+    end
+  end
 
   // Visited symbols and staircases
   always_ff @(posedge clk_i) begin
@@ -393,26 +426,25 @@ module kur_tse
       end
     end
 
-    assign diff_turn[l] = diff_q[turn_q];
+    assign diff_turn[l] = diff_q[record_path];
     assign diff_s1[l]   = diff_q[s1_q.path];
     assign diff_s5[l]   = diff_q[s5_q.path];
   end
 
-  // Largest stored difference per level, a missing counter counting as the clip
+  // Largest stored difference per group of eight bits, a missing counter
+  // counting as the clip
   logic [DiffW-1:0] s1_dmax_part[MaxLayers];
   logic [DiffW-1:0] s1_clip;
-  mod_e [MaxLayers-1:0] s1_mods;
 
   always_comb begin
-    s1_mods = ctx_mods[s1_q.ctx];
     s1_clip = ctx_clip[s1_q.ctx];
-    for (int l = 0; l < MaxLayers; l++) begin
-      s1_dmax_part[l] = '0;
-      for (int s = 0; s < 8; s++) begin
+    for (int g = 0; g < MaxLayers; g++) begin
+      s1_dmax_part[g] = '0;
+      for (int e = 0; e < 8; e++) begin
         logic [DiffW-1:0] value;
-        value = has_q[s1_q.path][l][s] ? diff_s1[l][s] : s1_clip;
-        if ((l < int'(layers)) && (s < 2 * pam_bits(s1_mods[l])) && (value > s1_dmax_part[l])) begin
-          s1_dmax_part[l] = value;
+        value = has_q[s1_q.path][g][e] ? diff_s1[g][e] : s1_clip;
+        if ((8 * g + e < int'(s1_q.total)) && (value > s1_dmax_part[g])) begin
+          s1_dmax_part[g] = value;
         end
       end
     end
@@ -535,6 +567,8 @@ module kur_tse
     s4_low_cost_i_q <= low_cost_i;
     s4_low_cost_q_q <= low_cost_q;
     s4_low_order_q <= s3_low_order_q;
+    s4_near_pos_i_q <= cost_pos(s3_low_mod_q, s3_low_order_q.i.nearest);
+    s4_near_pos_q_q <= cost_pos(s3_low_mod_q, s3_low_order_q.q.nearest);
     s4_low_mod_q <= s3_low_mod_q;
     s4_count_radius_q <= s3_count_radius;
   end
@@ -549,12 +583,25 @@ module kur_tse
   pam_idx_t sib_index_i;
   pam_idx_t sib_index_q;
 
+  // Read the sibling's enumeration state a stage early, to keep the path and
+  // level select off the corner stage. Nothing writes it in between: its
+  // pointers change in stage 1 and its order in stage 5 of the path's steps.
+  mod_e s4_sib_mod_q;
+  order_t s4_sib_order_q;
+  ptrs_t s4_sib_ptrs_q;
+
+  always_ff @(posedge clk_i) begin
+    s4_sib_mod_q   <= ctx_mods[s3_q.ctx][s3_q.level];
+    s4_sib_order_q <= order_q[s3_q.path][s3_q.level];
+    s4_sib_ptrs_q  <= ptrs_q[s3_q.path][s3_q.level];
+  end
+
   kur_tse_corner u_corner (
       .clk_i(clk_i),
-      .mod_i(step_mods[s4_q.level]),
-      .slice_i_i(order_q[s4_q.path][s4_q.level].i),
-      .slice_q_i(order_q[s4_q.path][s4_q.level].q),
-      .pointers_i(ptrs_q[s4_q.path][s4_q.level]),
+      .mod_i(s4_sib_mod_q),
+      .slice_i_i(s4_sib_order_q.i),
+      .slice_q_i(s4_sib_order_q.q),
+      .pointers_i(s4_sib_ptrs_q),
       .cost_i_i(s4_sib_cost_i_q),
       .cost_q_i(s4_sib_cost_q_q),
       .parent_i(parent_q[s4_q.path][s4_q.level]),
@@ -586,8 +633,8 @@ module kur_tse
     cost_t near_q;
     int unsigned bits;
     metric_t hyp_metric;
-    near_i = s4_low_cost_i_q[s4_low_order_q.i.nearest];
-    near_q = s4_low_cost_q_q[s4_low_order_q.q.nearest];
+    near_i = s4_low_cost_i_q[s4_near_pos_i_q];
+    near_q = s4_low_cost_q_q[s4_near_pos_q_q];
     s4_near_metric = s4_q.metric + TseMetricW'(near_i) + TseMetricW'(near_q);
     bits = pam_bits(s4_low_mod_q);
     for (int b = 0; b < 8; b++) begin
@@ -599,8 +646,10 @@ module kur_tse
       flip_i = kur_pam_tables_pkg::PamFlip[s4_low_mod_q][s4_low_order_q.i.nearest][s4_low_order_q.i.up][b];
       flip_q = kur_pam_tables_pkg::PamFlip[s4_low_mod_q][s4_low_order_q.q.nearest][s4_low_order_q.q.up][b];
       if (b < bits) begin
-        s4_leaf_metric[b] = s4_q.metric + TseMetricW'(s4_low_cost_i_q[flip_i]) + TseMetricW'(near_q);
-        s4_leaf_metric[bits+b] = s4_q.metric + TseMetricW'(near_i) + TseMetricW'(s4_low_cost_q_q[flip_q]);
+        s4_leaf_metric[b] = s4_q.metric +
+            TseMetricW'(s4_low_cost_i_q[cost_pos(s4_low_mod_q, flip_i)]) + TseMetricW'(near_q);
+        s4_leaf_metric[bits+b] = s4_q.metric + TseMetricW'(near_i)
+            + TseMetricW'(s4_low_cost_q_q[cost_pos(s4_low_mod_q, flip_q)]);
       end
     end
     hyp_metric = hyp_metric_q[s4_q.path];
@@ -613,6 +662,33 @@ module kur_tse
     end
     for (int t = 0; t < MaxTuple; t++) begin
       s4_above[t] = (t < int'(tuple_count_q[s4_q.path])) && (tuple_q[s4_q.path][t] > s4_near_metric);
+    end
+  end
+
+  // Pack the bits of the visited symbols of levels 1 and up behind the leaf bits
+  bits_t s4_upper_bits;
+  bits_t s5_upper_bits_q;
+
+  always_comb begin
+    logic [BitW:0] offset;
+    s4_upper_bits = '0;
+    offset = (BitW + 1)'(2 * pam_bits(step_mods[0]));
+    for (int l = 1; l < MaxLayers; l++) begin
+      logic [7:0] bits;
+      bits =
+          symbol_bits(step_mods[l], symbol_q[s4_q.path][l].index_i, symbol_q[s4_q.path][l].index_q);
+      for (int s = 0; s < 8; s++) begin
+        logic [BitW:0] index;
+        logic used;
+        index = offset + (BitW + 1)'(s);
+        used  = (l < int'(layers)) && (s < 2 * pam_bits(step_mods[l]));
+        if (used && (index < (BitW + 1)'(MaxBits))) begin
+          s4_upper_bits[index[BitW-1:3]][index[2:0]] = bits[s];
+        end
+      end
+      if (l < int'(layers)) begin
+        offset = offset + (BitW + 1)'(2 * pam_bits(step_mods[l]));
+      end
     end
   end
 
@@ -644,6 +720,7 @@ module kur_tse
     s5_clip_near_q <= s4_near_metric + TseMetricW'(step_clip);
     s5_clip_hyp_q <= hyp_metric_q[s4_q.path] + TseMetricW'(step_clip);
     s5_count_radius_q <= s4_count_radius_q;
+    s5_upper_bits_q <= s4_upper_bits;
   end
 
   // ---------------------------------------------------------------------------
@@ -653,24 +730,33 @@ module kur_tse
   bits_t s5_bits;
   bits_t s5_hyp;
   bits_t s5_has;
-  mod_e [MaxLayers-1:0] s5_mods;
+  mod_e  s5_leaf_mod;
 
   assign s5_leaf = s5_q.valid && s5_q.leaf;
 
-  assign s5_mods = ctx_mods[s5_q.ctx];
+  assign s5_leaf_mod = ctx_mods[s5_q.ctx][0];
 
-  // Bits of the nearest leaf: visited symbols above, the nearest leaf symbol below
+  // Bits of the nearest leaf: the visited symbols packed one stage earlier,
+  // and the nearest leaf symbol in the first bits
+  logic [BitW:0] s5_total;
+  logic [3:0] s5_leaf_bits;
+
   always_comb begin
-    for (int l = 0; l < MaxLayers; l++) begin
-      s5_bits[l] =
-          symbol_bits(s5_mods[l], symbol_q[s5_q.path][l].index_i, symbol_q[s5_q.path][l].index_q);
+    logic [7:0] leaf_symbol;
+    s5_total = s5_q.total;
+    s5_leaf_bits = 4'(2 * pam_bits(s5_leaf_mod));
+    leaf_symbol = symbol_bits(s5_leaf_mod, s5_low_order_q.i.nearest, s5_low_order_q.q.nearest);
+    s5_bits = s5_upper_bits_q;
+    for (int e = 0; e < 8; e++) begin
+      if (e < int'(s5_leaf_bits)) begin
+        s5_bits[0][e] = leaf_symbol[e];
+      end
     end
-    s5_bits[0] = symbol_bits(s5_mods[0], s5_low_order_q.i.nearest, s5_low_order_q.q.nearest);
   end
 
   kur_tse_leaf u_leaf (
-      .layers_i(layers),
-      .mods_i(s5_mods),
+      .total_i(s5_total),
+      .leaf_bits_i(s5_leaf_bits),
       .new_hyp_i(s5_new_hyp_q),
       .bits_i(s5_bits),
       .clip_i(ctx_clip[s5_q.ctx]),
@@ -869,7 +955,7 @@ module kur_tse
     end
   end
 
-  assign idle_o = !(|busy_q) && !fifo_out_valid && !s1_q.valid && !s2_q.valid && !s3_q.valid
+  assign idle_o = !(|busy_q) && !hold_valid_q && !fifo_out_valid && !s1_q.valid && !s2_q.valid && !s3_q.valid
       && !s4_q.valid && !s5_q.valid;
 
 `ifndef SYNTHESIS
@@ -918,6 +1004,46 @@ module kur_tse
       res_o
   ))
   else $error("kur_tse: result beat changed while stalled");
+
+  // A refused record stays offered, unchanged, until the FIFO takes it
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fifo_in_valid && !fifo_in_ready |=> fifo_in_valid && $stable(
+      fifo_in
+  ))
+  else $error("kur_tse: result record withdrawn before the FIFO took it");
+
+  // Hand-off at least four cycles after the last broadcast beat of its slot
+  localparam int unsigned BcastSettle = 4;
+  localparam int unsigned AgeW = 3;
+
+  logic [AgeW-1:0] bcast_age_q[NumContexts];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NumContexts; c++) begin
+        bcast_age_q[c] <= '1;
+      end
+    end else begin
+      for (int c = 0; c < NumContexts; c++) begin
+        if (bcast_valid_i && (bcast_i.ctx == CtxW'(c))) begin
+          bcast_age_q[c] <= AgeW'(1);
+        end else if (bcast_age_q[c] != '1) begin
+          bcast_age_q[c] <= bcast_age_q[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   start_valid_i && start_ready_o |->
+                   !(bcast_valid_i && (bcast_i.ctx == start_i.ctx))
+                   && (bcast_age_q[start_i.ctx] >= AgeW'(BcastSettle)))
+  else
+    $error(
+        "kur_tse: vector handed off on slot %0d less than %0d cycles after its broadcast",
+        start_i.ctx,
+        BcastSettle
+    );
 
   // The three result FIFOs move together
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -65,7 +65,8 @@ module kur_tse_corner
         corner = corner && (pointers_i[r-1] > pointers_i[r]);
       end
       rows[r].valid = corner;
-      rows[r].sum = SumW'(cost_i_i[index_i]) + SumW'(cost_q_i[index_q]);
+      rows[r].sum = SumW'(cost_i_i[cost_pos(mod_i, index_i)]) +
+          SumW'(cost_q_i[cost_pos(mod_i, index_q)]);
       rows[r].row = PamIdxW'(r);
       rows[r].index_i = index_i;
       rows[r].index_q = index_q;

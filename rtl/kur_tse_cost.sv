@@ -8,9 +8,12 @@ module kur_tse_cost
 
     // Stage one: dimension value and level constants
     input logic signed [ResW-1:0] a_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // The cost needs the diagonal, the quadratic weight and the offset of the level
     input level_const_t level_i,
+    // verilator lint_on UNUSEDSIGNAL
 
-    // Stage two, one cycle later: cost of every level index
+    // Stage two, one cycle later: cost of every level, by cost_pos()
     output cost_t [MaxPam-1:0] cost_o
 );
 
@@ -19,67 +22,100 @@ module kur_tse_cost
 
   logic [SquareW-1:0] square;
   logic signed [ResW+RW-1:0] linear;
+  logic signed [ResW+RW+1:0] linear3;
 
-  logic [SquareW-1:0] square_q;
   logic signed [ResW+RW-1:0] linear_q;
-  // verilator lint_off UNUSEDSIGNAL
-  // Only the modulation and the offset of the level are used after the products
-  level_const_t level_q;
-  // verilator lint_on UNUSEDSIGNAL
+  logic signed [ResW+RW+1:0] linear3_q;
 
-  logic signed [SumW-1:0] linear_terms[Half];
-  logic signed [SumW-1:0] quad_terms[Half];
-  logic signed [SumW-1:0] quad_terms_q[Half];
-  logic signed [SumW-1:0] base;
+  logic signed [SumW-1:0] linear_first[Half];
+  logic signed [SumW-1:0] linear_second[Half];
+  logic signed [SumW-1:0] base_terms[Half];
+  logic signed [SumW-1:0] base_terms_q[Half];
 
-  // Form a^2 and a * r_ll
-  assign square = SquareW'(unsigned'(SquareW'(a_i) * SquareW'(a_i)));
-  assign linear = (ResW + RW)'(a_i) * (ResW + RW)'(level_i.diag);
+  // Form a^2, a * r_ll and 3 * a * r_ll
+  assign square  = SquareW'(unsigned'(SquareW'(a_i) * SquareW'(a_i)));
+  assign linear  = (ResW + RW)'(a_i) * (ResW + RW)'(level_i.diag);
+  assign linear3 = (ResW + RW + 2)'(linear) + ((ResW + RW + 2)'(linear) <<< 1);
 
-  // Scale the quadratic term by the odd squares ahead of the sums
+  // Add a^2, the offset and the quadratic term scaled by the odd squares
+  // ahead of the second stage, which then sums three terms per cost
   always_comb begin
     for (int t = 0; t < Half; t++) begin
-      quad_terms[t] = SumW'(level_i.quad) * SumW'((2 * t + 1) * (2 * t + 1));
+      base_terms[t] = SumW'(level_i.quad) * SumW'((2 * t + 1) * (2 * t + 1))
+          + SumW'(level_i.offset) + SumW'(square);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    square_q <= square;
     linear_q <= linear;
-    level_q <= level_i;
-    quad_terms_q <= quad_terms;
+    linear3_q <= linear3;
+    base_terms_q <= base_terms;
   end
 
-  // Scale the linear term by the odd magnitudes 1 to 15
-  assign base = SumW'(square_q) + SumW'(level_q.offset);
-
+  // Scale the linear term by the odd magnitudes 1 to 15, as two shifted
+  // copies of a * r_ll or 3 * a * r_ll each
   always_comb begin
+    logic signed [SumW-1:0] one;
+    logic signed [SumW-1:0] three;
+    one   = SumW'(linear_q);
+    three = SumW'(linear3_q);
     for (int t = 0; t < Half; t++) begin
-      linear_terms[t] = (SumW'(linear_q) * SumW'(2 * t + 1)) <<< 1;
+      logic signed [SumW-1:0] first;
+      logic signed [SumW-1:0] second;
+      unique case (t)
+        0: begin
+          first  = one;
+          second = '0;
+        end
+        1: begin
+          first  = three;
+          second = '0;
+        end
+        2: begin
+          first  = one <<< 2;
+          second = one;
+        end
+        3: begin
+          first  = one <<< 3;
+          second = -one;
+        end
+        4: begin
+          first  = one <<< 3;
+          second = one;
+        end
+        5: begin
+          first  = one <<< 3;
+          second = three;
+        end
+        6: begin
+          first  = one <<< 4;
+          second = -three;
+        end
+        default: begin
+          first  = one <<< 4;
+          second = -one;
+        end
+      endcase
+      linear_first[t]  = first <<< 1;
+      linear_second[t] = second <<< 1;
     end
   end
 
-  // Place each level index on its magnitude and sign for the PAM size
+  // Lay the costs out by magnitude and sign, the same for every PAM size.
+  // Leaving the size out keeps a mux off this stage's critical path, and the
+  // readers fold the size into their index with cost_pos().
   always_comb begin
-    int unsigned half;
-    half = pam_size(level_q.mod) >> 1;
-    for (int k = 0; k < MaxPam; k++) begin
+    for (int e = 0; e < MaxPam; e++) begin
       // verilator lint_off UNUSEDSIGNAL
       // The sum is exact in Q.32 and the cost keeps its Q.16 part, below 2^36
       logic signed [SumW-1:0] total;
       // verilator lint_on UNUSEDSIGNAL
-      logic [2:0] t;
-      t = '0;
-      if (k >= 2 * half) begin
-        total = '0;
-      end else if (k >= half) begin
-        t = 3'(k - half);
-        total = base + quad_terms_q[t] - linear_terms[t];
+      if (e >= Half) begin
+        total = base_terms_q[e-Half] - linear_first[e-Half] - linear_second[e-Half];
       end else begin
-        t = 3'(half - 1 - k);
-        total = base + quad_terms_q[t] + linear_terms[t];
+        total = base_terms_q[Half-1-e] + linear_first[Half-1-e] + linear_second[Half-1-e];
       end
-      cost_o[k] = total[16+:CostW];
+      cost_o[e] = total[16+:CostW];
     end
   end
 

@@ -10,12 +10,14 @@ module kur_tse_ctx
     input logic       bcast_valid_i,
     input ctx_bcast_t bcast_i,
 
-    // Column of R above the diagonal, for interference cancellation
-    input logic [CtxW-1:0] col_ctx_i,
-    input logic [LayerW-1:0] col_level_i,
-    output r_cplx_t [MaxLayers-1:0] col_o,
+    // Row of R right of the diagonal, one cycle after its address
+    input logic row_valid_i,
+    input logic [CtxW-1:0] row_ctx_i,
+    input logic [LayerW-1:0] row_level_i,
+    output r_cplx_t [MaxLayers-1:0] row_o,
 
-    // Level constants of the sibling and the lower level
+    // Level constants of the sibling and the lower level, one cycle after
+    // their addresses
     input logic [CtxW-1:0] sib_ctx_i,
     input logic [LayerW-1:0] sib_level_i,
     output level_const_t sib_o,
@@ -29,6 +31,8 @@ module kur_tse_ctx
 );
 
   localparam int unsigned Contexts = NumContexts;
+  localparam int unsigned RowW = $bits(r_cplx_t) * MaxLayers;
+  localparam int unsigned RowAddrW = CtxW + LayerW;
 
   // Stage one: capture the beat and form the products
   logic beat_valid_q;
@@ -50,8 +54,7 @@ module kur_tse_ctx
   logic [DiffW-1:0] write_clip_q;
   logic [OffsetW-1:0] offset;
 
-  // Storage, one array per context slot
-  r_cplx_t [Contexts-1:0][MaxLayers-1:0][MaxLayers-1:0] rows;
+  // Storage: rows of R in a RAM, level constants in flops per context slot
   level_const_t [Contexts-1:0][MaxLayers-1:0] consts;
   logic [Contexts-1:0][DiffW-1:0] clips;
 
@@ -113,9 +116,21 @@ module kur_tse_ctx
     endcase
   end
 
+  kur_ram_1r1w #(
+      .Width(RowW),
+      .Depth(Contexts * MaxLayers)
+  ) u_rows (
+      .clk_i(clk_i),
+      .wr_en_i(write_valid_q),
+      .wr_addr_i({write_ctx_q, write_level_q}),
+      .wr_data_i(write_row_q),
+      .rd_en_i(row_valid_i),
+      .rd_addr_i(RowAddrW'({row_ctx_i, row_level_i})),
+      .rd_data_o(row_o)
+  );
+
   // Context slots need no reset: a path reads a slot only after its broadcast
   for (genvar c = 0; c < Contexts; c++) begin : gen_slot
-    r_cplx_t [MaxLayers-1:0] rows_q[MaxLayers];
     level_const_t consts_q[MaxLayers];
     logic [DiffW-1:0] clip_q;
 
@@ -124,14 +139,12 @@ module kur_tse_ctx
         level_const_t entry;
         entry = write_const_q;
         entry.offset = offset;
-        rows_q[write_level_q] <= write_row_q;
         consts_q[write_level_q] <= entry;
         clip_q <= write_clip_q;
       end
     end
 
     for (genvar l = 0; l < MaxLayers; l++) begin : gen_level
-      assign rows[c][l]   = rows_q[l];
       assign consts[c][l] = consts_q[l];
       assign mods_o[c][l] = consts_q[l].mod;
     end
@@ -139,14 +152,11 @@ module kur_tse_ctx
   end
 
   // Read ports
-  always_comb begin
-    for (int k = 0; k < MaxLayers; k++) begin
-      col_o[k] = rows[col_ctx_i][k][col_level_i];
-    end
+  always_ff @(posedge clk_i) begin
+    sib_o <= consts[sib_ctx_i][sib_level_i];
+    low_o <= consts[low_ctx_i][low_level_i];
   end
 
-  assign sib_o  = consts[sib_ctx_i][sib_level_i];
-  assign low_o  = consts[low_ctx_i][low_level_i];
   assign clip_o = clips;
 
 endmodule

@@ -4,9 +4,9 @@ module kur_tse_leaf
   import kur_pkg::*;
   import kur_tse_pkg::*;
 (
-    // Leaf candidates, prepared one stage earlier
-    input logic [LayerCountW-1:0] layers_i,
-    input mod_e [MaxLayers-1:0] mods_i,
+    // Leaf candidates prepared one stage earlier, bits in record order
+    input logic [BitW:0] total_i,
+    input logic [3:0] leaf_bits_i,
     input logic new_hyp_i,
     input logic [MaxLayers-1:0][7:0] bits_i,
     input logic [DiffW-1:0] clip_i,
@@ -43,7 +43,7 @@ module kur_tse_leaf
         logic differ;
         logic has;
         logic [DiffW-1:0] value;
-        used = (l < int'(layers_i)) && (s < 2 * pam_bits(mods_i[l]));
+        used = (8 * l + s < int'(total_i));
         differ = hyp_valid_i && (bits_i[l][s] != hyp_i[l][s]);
         has = has_i[l][s];
         value = diff_i[l][s];
@@ -55,7 +55,7 @@ module kur_tse_leaf
           end else if (has) begin
             value = add_sat(value, delta_i, clip_i);
           end
-          if (l == 0) begin
+          if ((l == 0) && (s < int'(leaf_bits_i))) begin
             value = has ? min_diff(value, leaf_diff_i[s]) : leaf_diff_i[s];
             has   = 1'b1;
           end
@@ -63,7 +63,7 @@ module kur_tse_leaf
           if (bits_i[l][s] != hyp_i[l][s]) begin
             value = has ? min_diff(value, nearest_diff_i) : nearest_diff_i;
             has   = 1'b1;
-          end else if (l == 0) begin
+          end else if ((l == 0) && (s < int'(leaf_bits_i))) begin
             value = has ? min_diff(value, leaf_diff_i[s]) : leaf_diff_i[s];
             has   = 1'b1;
           end

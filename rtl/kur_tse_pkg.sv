@@ -83,6 +83,12 @@ package kur_tse_pkg;
     return 6'(signed'({2'b00, index} << 1)) - 6'(pam_size(mod) - 1);
   endfunction
 
+  // Place of a level index in a cost table: magnitude and sign, so that the
+  // table itself does not depend on the PAM size
+  function automatic pam_idx_t cost_pos(mod_e mod, pam_idx_t index);
+    return index + pam_idx_t'(MaxPam / 2 - pam_size(mod) / 2);
+  endfunction
+
   // Gray bits of a PAM index, most significant in bit 0 of the result
   function automatic logic [3:0] pam_gray(mod_e mod, pam_idx_t index);
     logic [3:0] code;
@@ -95,6 +101,19 @@ package kur_tse_pkg;
       end
     end
     return bits;
+  endfunction
+
+  // Bits of a vector: the symbol bits of every level, packed leaf level first
+  function automatic logic [BitW:0] vector_bits(mod_e [MaxLayers-1:0] mods,
+                                                logic [LayerCountW-1:0] layers);
+    logic [BitW:0] total;
+    total = '0;
+    for (int l = 0; l < MaxLayers; l++) begin
+      if (l < int'(layers)) begin
+        total = total + (BitW + 1)'(2 * pam_bits(mods[l]));
+      end
+    end
+    return total;
   endfunction
 
   // Symbol bits in symbol order (I bits, then Q bits), entry 0 first

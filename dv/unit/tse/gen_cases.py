@@ -98,26 +98,43 @@ class Writer:
                 fields.append(hex_signed(im, 18))
             self.stim.write(" ".join(fields) + "\n")
 
-    def vector(self, seq, slot, ctx_slot, cap, z, record, abort_at=None):
+    def vector(self, seq, slot, ctx_slot, cap, z, checkpoints, aborted):
+        """Hand-off line and expected record.
+
+        checkpoints lists (nodes, record) after every step that changed the
+        record; the last one is the final record. An aborted path must match
+        the checkpoint in force at the node count it reports, so only
+        vectors that may be aborted carry more than the final one.
+        """
+        if not aborted:
+            checkpoints = checkpoints[-1:]
         fields = [f"V {seq} {slot} {ctx_slot} {cap}"]
         for k in range(MAX_LAYERS):
             re, im = z[k] if k < len(z) else (0, 0)
             fields.append(hex_signed(re, 24))
             fields.append(hex_signed(im, 24))
         self.stim.write(" ".join(fields) + "\n")
-        hyp, has, diff, nodes = record
-        total = len(hyp)
-        hyp_word = sum(b << j for j, b in enumerate(hyp))
-        has_word = sum(b << j for j, b in enumerate(has))
-        diff_text = " ".join(format(d, "x") for d in diff)
-        self.expect.write(f"{slot} {nodes} {total} {hyp_word:x} {has_word:x} {diff_text}\n")
+        final_nodes = checkpoints[-1][1][3]
+        total = len(checkpoints[-1][1][0])
+        parts = [f"{slot} {final_nodes} {total} {len(checkpoints)}"]
+        for nodes, (hyp, has, diff, _) in checkpoints:
+            hyp_word = sum(b << j for j, b in enumerate(hyp))
+            has_word = sum(b << j for j, b in enumerate(has))
+            parts.append(f"{nodes} {hyp_word:x} {has_word:x}")
+            parts.append(" ".join(format(d, "x") for d in diff))
+        self.expect.write(" ".join(p for p in parts if p) + "\n")
         self.records += 1
 
     def wait_idle(self):
         self.stim.write("W\n")
 
-    def abort(self, delay):
-        self.stim.write(f"A {delay}\n")
+    def abort(self, delay, count):
+        """Pulse abort_i `delay` cycles after the next `count` hand-offs."""
+        self.stim.write(f"A {delay} {count}\n")
+
+    def stall(self, cycles):
+        """Hold the result port not ready for `cycles` cycles from now."""
+        self.stim.write(f"S {cycles}\n")
 
     def close(self):
         self.stim.write("E\n")
@@ -143,6 +160,118 @@ def check_invariants(ctx, z, tuple_size, record, search):
     return errors
 
 
+def run_search(ctx, tuple_size, cap, z):
+    """Run one path to its end, keeping the record after each change."""
+    search = tm.Search(ctx, tuple_size, cap, z)
+    checkpoints = [(search.nodes, search.record())]
+    while search.step():
+        record = search.record()
+        if record[:3] != checkpoints[-1][1][:3]:
+            checkpoints.append((search.nodes, record))
+    final = search.record()
+    if final[:3] != checkpoints[-1][1][:3]:
+        checkpoints.append((search.nodes, final))
+    # The last checkpoint carries the final node count
+    checkpoints[-1] = (checkpoints[-1][0], final)
+    return search, checkpoints
+
+
+class Generator:
+    def __init__(self, args, rng, writer):
+        self.args = args
+        self.rng = rng
+        self.writer = writer
+        self.seq = 0
+        self.ctx_slot = 0
+        self.invariant_checks = 0
+        self.invariant_failures = 0
+        self.bounded = 0
+
+    def new_context(self, mods, tuple_size):
+        rho = float(self.rng.choice([0.0, 0.05, 0.3]))
+        rows, e_raw, norm = make_context(self.rng, mods, rho)
+        sigma = float(self.rng.choice([0.02, 0.1, 0.3])) * norm
+        clip = int(self.rng.choice([4, 16, 64])) * FRAC
+        ctx = tm.Context(mods, rows, e_raw, clip)
+        self.writer.job(len(mods), tuple_size)
+        self.writer.context(self.ctx_slot, ctx, e_raw)
+        return ctx, sigma
+
+    def vector(self, ctx, z, tuple_size, cap, label, aborted=False):
+        tree = 1
+        for m in ctx.mods:
+            tree *= tm.PAM_OF_MOD[m] ** 2
+        uncapped = cap == NO_CAP
+        if uncapped:
+            # Bound an uncapped search; one that completes below the bound
+            # is the same search as with no cap at all
+            search, checkpoints = run_search(ctx, tuple_size, self.args.node_limit, z)
+            if search.done and search.nodes < self.args.node_limit:
+                cap = NO_CAP
+            else:
+                cap = self.args.node_limit
+                self.bounded += 1
+                uncapped = False
+        else:
+            search, checkpoints = run_search(ctx, tuple_size, cap, z)
+        if uncapped and tree <= self.args.exhaustive_limit:
+            self.invariant_checks += 1
+            errors = check_invariants(ctx, z, tuple_size, checkpoints[-1][1], search)
+            if errors:
+                self.invariant_failures += 1
+                print(f"{label}: " + "; ".join(errors[:3]))
+        self.writer.vector(self.seq, self.seq % 128, self.ctx_slot, cap, z, checkpoints, aborted)
+        self.seq += 1
+
+    def next_context_slot(self):
+        self.writer.wait_idle()
+        self.ctx_slot = (self.ctx_slot + 1) % 4
+
+    def plain_case(self, index, mods, tuple_size):
+        ctx, sigma = self.new_context(mods, tuple_size)
+        layers = len(mods)
+        for v in range(self.args.vectors):
+            z = make_vector(self.rng, ctx, sigma)
+            choice = v % 4
+            if choice == 0:
+                cap = NO_CAP
+            elif choice == 1:
+                cap = layers
+            else:
+                cap = layers + int(self.rng.integers(0, 4 * layers + 8))
+            self.vector(ctx, z, tuple_size, cap, f"case {index} vector {v}")
+        self.next_context_slot()
+        print(f"case {index}: mods {mods} T {tuple_size} done", flush=True)
+
+    def abort_case(self, index, mods, tuple_size, delay, stall):
+        """Abort every busy path, optionally with the result port stalled."""
+        ctx, sigma = self.new_context(mods, tuple_size)
+        layers = len(mods)
+        count = 6
+        if stall:
+            self.writer.stall(stall)
+        self.writer.abort(delay, count)
+        for v in range(count):
+            z = make_vector(self.rng, ctx, sigma)
+            cap = layers + int(self.rng.integers(0, 12 * layers + 40))
+            self.vector(ctx, z, tuple_size, cap, f"abort case {index} vector {v}", aborted=True)
+        self.next_context_slot()
+        print(f"abort case {index}: mods {mods} T {tuple_size} delay {delay} stall {stall} done",
+              flush=True)
+
+    def stall_case(self, index, mods, tuple_size, stall):
+        """Short caps behind a stalled result port, so that paths end together."""
+        ctx, sigma = self.new_context(mods, tuple_size)
+        layers = len(mods)
+        self.writer.stall(stall)
+        for v in range(14):
+            z = make_vector(self.rng, ctx, sigma)
+            cap = layers + int(self.rng.integers(0, 3))
+            self.vector(ctx, z, tuple_size, cap, f"stall case {index} vector {v}")
+        self.next_context_slot()
+        print(f"stall case {index}: mods {mods} T {tuple_size} stall {stall} done", flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", type=pathlib.Path, required=True)
@@ -150,10 +279,13 @@ def main():
     parser.add_argument("--vectors", type=int, default=12, help="vectors per case")
     parser.add_argument("--exhaustive-limit", type=int, default=70000,
                         help="largest tree checked against exhaustive search")
+    parser.add_argument("--node-limit", type=int, default=4096,
+                        help="cap given to an uncapped vector whose search runs past it")
     args = parser.parse_args()
     args.out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(args.seed)
     writer = Writer(args.out / "stim.txt", args.out / "expect.txt")
+    gen = Generator(args, rng, writer)
 
     cases = []
     # Every modulation alone, N from 1 to 8, across tuple sizes and caps
@@ -172,48 +304,33 @@ def main():
     cases.append(([2], 1))
     cases.append(([3], 16))
 
-    seq = 0
-    ctx_slot = 0
-    invariant_failures = 0
-    invariant_checks = 0
-    for case_index, (mods, tuple_size) in enumerate(cases):
-        layers = len(mods)
-        rho = float(rng.choice([0.0, 0.05, 0.3]))
-        rows, e_raw, norm = make_context(rng, mods, rho)
-        sigma = float(rng.choice([0.02, 0.1, 0.3])) * norm
-        clip = int(rng.choice([4, 16, 64])) * FRAC
-        ctx = tm.Context(mods, rows, e_raw, clip)
-        writer.job(layers, tuple_size)
-        writer.context(ctx_slot, ctx, e_raw)
-        tree = 1
-        for m in mods:
-            tree *= tm.PAM_OF_MOD[m] ** 2
-        for v in range(args.vectors):
-            z = make_vector(rng, ctx, sigma)
-            choice = v % 4
-            if choice == 0:
-                cap = NO_CAP
-            elif choice == 1:
-                cap = layers
-            else:
-                cap = layers + int(rng.integers(0, 4 * layers + 8))
-            search = tm.Search(ctx, tuple_size, cap, z)
-            record = search.run()
-            if cap == NO_CAP and tree <= args.exhaustive_limit:
-                invariant_checks += 1
-                errors = check_invariants(ctx, z, tuple_size, record, search)
-                if errors:
-                    invariant_failures += 1
-                    print(f"case {case_index} vector {v}: " + "; ".join(errors[:3]))
-            writer.vector(seq, seq % 128, ctx_slot, cap, z, record)
-            seq += 1
-        writer.wait_idle()
-        ctx_slot = (ctx_slot + 1) % 4
-        print(f"case {case_index}: mods {mods} T {tuple_size} done", flush=True)
+    for index, (mods, tuple_size) in enumerate(cases):
+        gen.plain_case(index, mods, tuple_size)
+
+    # Paths ending together behind a stalled result port
+    gen.stall_case(0, [2] * 4, 8, 300)
+    gen.stall_case(1, [0, 3], 16, 1000)
+    gen.stall_case(2, [1], 1, 200)
+
+    # Aborts: before any leaf, after the first leaves, and with the port stalled
+    abort_cases = [
+        ([2] * 8, 4, 0, 0),
+        ([1] * 6, 16, 0, 0),
+        ([3, 1, 2, 0], 8, 60, 0),
+        ([2] * 5, 16, 150, 0),
+        ([3], 16, 0, 0),
+        ([2] * 8, 2, 10, 1500),
+        ([1] * 4, 16, 80, 1500),
+        ([0, 3, 2], 1, 300, 1500),
+    ]
+    for index, (mods, tuple_size, delay, stall) in enumerate(abort_cases):
+        gen.abort_case(index, mods, tuple_size, delay, stall)
+
     writer.close()
-    print(f"{writer.records} records written, invariant checks {invariant_checks}, "
-          f"failed {invariant_failures}")
-    return 1 if invariant_failures else 0
+    print(f"{writer.records} records written, {gen.bounded} uncapped searches bounded at "
+          f"{args.node_limit} nodes, invariant checks {gen.invariant_checks}, "
+          f"failed {gen.invariant_failures}")
+    return 1 if gen.invariant_failures else 0
 
 
 if __name__ == "__main__":

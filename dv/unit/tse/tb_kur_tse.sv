@@ -3,8 +3,8 @@
 module tb_kur_tse;
   import kur_pkg::*;
 
-  localparam int unsigned MaxRecords = 4096;
   localparam int unsigned TimeoutCycles = 4000000;
+  localparam int unsigned MaxCheckpoints = 256;
 
   logic clk;
   logic rst_n;
@@ -45,12 +45,14 @@ module tb_kur_tse;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
-  // Expected records by slot
+  // Expected records by slot, with the record after every change for a path that may be aborted
   int unsigned exp_nodes[128];
   int unsigned exp_total[128];
-  logic [MaxBits-1:0] exp_hyp[128];
-  logic [MaxBits-1:0] exp_has[128];
-  logic [DiffW-1:0] exp_diff[128][MaxBits];
+  int unsigned exp_checkpoints[128];
+  int unsigned exp_from[128][MaxCheckpoints];
+  logic [MaxBits-1:0] exp_hyp[128][MaxCheckpoints];
+  logic [MaxBits-1:0] exp_has[128][MaxCheckpoints];
+  logic [DiffW-1:0] exp_diff[128][MaxCheckpoints][MaxBits];
   logic [CtxW-1:0] exp_ctx[128];
   int unsigned exp_cap[128];
   logic exp_open[128];
@@ -58,16 +60,45 @@ module tb_kur_tse;
 
   int unsigned passed;
   int unsigned failed;
+
+  // End a hung run as a failed check
+  localparam longint unsigned WatchdogCycles = 8_000_000;
+  longint unsigned watchdog_count = 0;
+
+  always @(posedge clk) begin
+    watchdog_count <= watchdog_count + 1;
+    if (watchdog_count == WatchdogCycles) begin
+      failed++;
+      $display("FAIL watchdog: still running after %0d cycles", WatchdogCycles);
+      $display("%0d passed, %0d failed", passed, failed);
+      $fatal(1, "engine bench hung");
+    end
+  end
+
   int unsigned outstanding;
   int unsigned cycle;
   int unsigned backpressure;
+  int unsigned bcast_gap;
+  int unsigned stall_until;
   int unsigned seed;
+  int unsigned aborted_records;
+  int unsigned aborted_without_leaf;
 
-  always_ff @(posedge clk) cycle <= cycle + 1;
+  // Bench counters are cleared by the stimulus process, so they use plain always
+  always @(posedge clk) cycle <= cycle + 1;
 
-  // Random result backpressure
+  // Count refused records and paths left waiting behind one
+  int unsigned refused_cycles;
+  int unsigned waiting_ends;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.fifo_in_valid && !dut.fifo_in_ready) refused_cycles <= refused_cycles + 1;
+    if (rst_n && dut.s0_ending && !dut.s0_end) waiting_ends <= waiting_ends + 1;
+  end
+
+  // Random result backpressure, and whole stalls on request
   always_ff @(posedge clk) begin
-    res_ready <= ($urandom_range(99) >= backpressure);
+    res_ready <= (cycle >= stall_until) && ($urandom_range(99) >= backpressure);
   end
 
   // Collect and check result records
@@ -80,7 +111,7 @@ module tb_kur_tse;
                               input logic [CtxW-1:0] ctx, input int unsigned beats);
     int unsigned errors;
     int unsigned total;
-    logic exact;
+    int unsigned point;
     errors = 0;
     total  = exp_total[slot];
     if (!exp_open[slot]) begin
@@ -93,31 +124,39 @@ module tb_kur_tse;
     if (beats != (total + 15) / 16) errors++;
     if (ctx != exp_ctx[slot]) errors++;
     if (nodes > exp_cap[slot]) errors++;
-    exact = !exp_aborted[slot] || (nodes == exp_nodes[slot]);
-    if (exp_aborted[slot] && nodes > exp_nodes[slot]) errors++;
-    if (exact && nodes != exp_nodes[slot]) errors++;
+
+    // Pick the checkpoint in force at the reported node count
+    point = exp_checkpoints[slot] - 1;
+    if (exp_aborted[slot]) begin
+      if (nodes > exp_nodes[slot]) errors++;
+      while (point > 0 && exp_from[slot][point] > nodes) point--;
+      aborted_records++;
+      if (point == 0 && exp_from[slot][0] == 0) aborted_without_leaf++;
+    end else if (nodes != exp_nodes[slot]) begin
+      errors++;
+    end
+
     for (int j = 0; j < MaxBits; j++) begin
       if (j >= total) begin
         if (got_hyp[j] || got_has[j] || (got_diff[j] != '0)) errors++;
-      end else if (exact) begin
-        if (got_hyp[j] != exp_hyp[slot][j]) errors++;
-        if (got_has[j] != exp_has[slot][j]) errors++;
-        if (got_diff[j] != exp_diff[slot][j]) errors++;
-      end else if (got_has[j] && got_diff[j] > exp_diff[slot][j] && !got_hyp[j] && nodes == 0) begin
-        errors++;
+      end else begin
+        if (got_hyp[j] != exp_hyp[slot][point][j]) errors++;
+        if (got_has[j] != exp_has[slot][point][j]) errors++;
+        if (got_diff[j] != exp_diff[slot][point][j]) errors++;
       end
     end
     if (errors == 0) begin
       passed++;
     end else begin
       failed++;
-      $display("[%0d] FAIL slot %0d: %0d mismatches, nodes %0d expected %0d", cycle, slot, errors,
-               nodes, exp_nodes[slot]);
+      $display("[%0d] FAIL slot %0d: %0d mismatches, nodes %0d expected %0d%s", cycle, slot,
+               errors, nodes, exp_nodes[slot], exp_aborted[slot] ? " (aborted)" : "");
       for (int j = 0; j < total; j++) begin
-        if (got_hyp[j] != exp_hyp[slot][j] || got_has[j] != exp_has[slot][j]
-            || got_diff[j] != exp_diff[slot][j]) begin
+        if (got_hyp[j] != exp_hyp[slot][point][j] || got_has[j] != exp_has[slot][point][j]
+            || got_diff[j] != exp_diff[slot][point][j]) begin
           $display("    bit %0d: got %0d %0d %h expected %0d %0d %h", j, got_hyp[j], got_has[j],
-                   got_diff[j], exp_hyp[slot][j], exp_has[slot][j], exp_diff[slot][j]);
+                   got_diff[j], exp_hyp[slot][point][j], exp_has[slot][point][j],
+                   exp_diff[slot][point][j]);
         end
       end
     end
@@ -145,24 +184,34 @@ module tb_kur_tse;
     end
   end
 
-  // Read one expected record
+  // Read one expected record and its checkpoints
   task automatic read_expect(input int fd, input int unsigned cap, input logic [CtxW-1:0] ctx,
                              input logic aborted);
     int unsigned slot;
     int unsigned nodes;
     int unsigned total;
+    int unsigned points;
     logic [MaxBits-1:0] hyp;
     logic [MaxBits-1:0] has;
     logic [DiffW-1:0] value;
-    void'($fscanf(fd, "%d %d %d %h %h", slot, nodes, total, hyp, has));
+    void'($fscanf(fd, "%d %d %d %d", slot, nodes, total, points));
+    if (points == 0 || points > MaxCheckpoints) begin
+      $display("[%0d] FAIL slot %0d has %0d checkpoints", cycle, slot, points);
+      failed++;
+      points = 1;
+    end
     exp_nodes[slot] = nodes;
     exp_total[slot] = total;
-    exp_hyp[slot]   = hyp;
-    exp_has[slot]   = has;
-    for (int j = 0; j < MaxBits; j++) exp_diff[slot][j] = '0;
-    for (int j = 0; j < total; j++) begin
-      void'($fscanf(fd, "%h", value));
-      exp_diff[slot][j] = value;
+    exp_checkpoints[slot] = points;
+    for (int p = 0; p < points; p++) begin
+      void'($fscanf(fd, "%d %h %h", exp_from[slot][p], hyp, has));
+      exp_hyp[slot][p] = hyp;
+      exp_has[slot][p] = has;
+      for (int j = 0; j < MaxBits; j++) exp_diff[slot][p][j] = '0;
+      for (int j = 0; j < total; j++) begin
+        void'($fscanf(fd, "%h", value));
+        exp_diff[slot][p][j] = value;
+      end
     end
     if (exp_open[slot]) begin
       $display("[%0d] FAIL slot %0d reused while open", cycle, slot);
@@ -201,6 +250,14 @@ module tb_kur_tse;
     if (!$value$plusargs("cases=%s", path)) path = "build/tse/cases";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("backpressure=%d", backpressure)) backpressure = 30;
+    // Cycles between a broadcast's last beat and the next hand-off; below
+    // four the engine's hand-off assertion must fire
+    if (!$value$plusargs("bcast_gap=%d", bcast_gap)) bcast_gap = 4;
+    stall_until = 0;
+    refused_cycles = 0;
+    waiting_ends = 0;
+    aborted_records = 0;
+    aborted_without_leaf = 0;
     void'($urandom(seed));
     passed = 0;
     failed = 0;
@@ -274,11 +331,16 @@ module tb_kur_tse;
           bcast_valid = 1'b1;
           @(negedge clk);
           bcast_valid = 1'b0;
-          if (last[0]) repeat (4) @(negedge clk);
+          if (last[0]) repeat (bcast_gap) @(negedge clk);
         end
         "A": begin
           void'($fscanf(fd_stim, "%d %d", abort_delay, abort_left));
           abort_armed = 1'b1;
+        end
+        "S": begin
+          int unsigned stall;
+          void'($fscanf(fd_stim, "%d", stall));
+          stall_until = cycle + stall;
         end
         "V": begin
           int unsigned seq;
@@ -299,7 +361,7 @@ module tb_kur_tse;
           next.slot = SlotW'(slot);
           next.ctx  = CtxW'(ctx);
           next.cap  = BudgetW'(cap);
-          read_expect(fd_exp, cap, CtxW'(ctx), abort_left != 0);
+          read_expect(fd_exp, cap, CtxW'(ctx), abort_armed);
           if (abort_left != 0) abort_left--;
           // Random gap before the hand-off
           repeat ($urandom_range(2)) @(negedge clk);
@@ -313,6 +375,7 @@ module tb_kur_tse;
           if (abort_armed && abort_left == 0) begin
             abort_armed = 1'b0;
             repeat (abort_delay) @(negedge clk);
+            $display("[%0d] abort", cycle);
             abort = 1'b1;
             repeat (8) @(negedge clk);
             abort = 1'b0;
@@ -332,6 +395,10 @@ module tb_kur_tse;
     end
     wait_idle();
     if (outstanding != 0) failed += outstanding;
+    $display("%0d aborted records checked, %0d of them before any leaf", aborted_records,
+             aborted_without_leaf);
+    $display("cover: %0d cycles with a record refused by the full FIFO, %0d ends held back",
+             refused_cycles, waiting_ends);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

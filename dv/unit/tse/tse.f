@@ -2,6 +2,7 @@ rtl/kur_pkg.sv
 rtl/kur_pam_tables_pkg.sv
 rtl/kur_tse_pkg.sv
 rtl/kur_fifo.sv
+rtl/kur_ram_1r1w.sv
 rtl/kur_tse_ctx.sv
 rtl/kur_tse_cost.sv
 rtl/kur_tse_slice.sv
