@@ -1,0 +1,66 @@
+# Unit synthesis at the slow corner, with a reference for the equivalence check
+#
+# gatesyn tools/synth_unit.tcl TOP FILE_LIST SDC OUT_DIR THREADS LIB...
+# OUT_DIR gets TOP.v, the reports, and in/ref.v with in/st for eqcheck.
+# SYNTH_KEEP names modules built once with their ports (the engine, for the
+# whole block); SYNTH_NO_REFERENCE=1 skips the reference.
+
+lassign $argv top file_list sdc out_dir threads
+set libs [lrange $argv 5 end]
+
+# Read the file list, skipping comments and blank lines
+proc list_sources {file_list} {
+  set sources {}
+  set handle [open $file_list r]
+  while {[gets $handle line] >= 0} {
+    set line [string trim $line]
+    if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
+      continue
+    }
+    lappend sources $line
+  }
+  close $handle
+  return $sources
+}
+
+file mkdir $out_dir/in
+set_thread_count $threads
+
+# Slow-corner cells, macros last
+foreach lib $libs {
+  read_liberty $lib
+}
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_design_rules -same_polarity
+set_reset_inputs rst_ni
+if {[info exists ::env(SYNTH_KEEP)] && $::env(SYNTH_KEEP) ne ""} {
+  set_keep_hierarchy -ports {*}$::env(SYNTH_KEEP)
+}
+
+read_rtl -top $top -define KUR_RAM_MACROS -define SYNTHESIS [list_sources $file_list]
+link_design $top
+read_sdc $sdc
+
+# Reference for the equivalence checker
+if {![info exists ::env(SYNTH_NO_REFERENCE)] || !$::env(SYNTH_NO_REFERENCE)} {
+  puts "synth_unit: writing reference for $top"
+  write_reference -findings $out_dir/in/ref.found $out_dir/in/ref.v
+}
+
+puts "synth_unit: synthesizing $top"
+synthesize -stages $out_dir/in/st
+write_netlist $out_dir/$top.v
+
+# Reports
+puts "synth_unit: writing reports"
+set report [open $out_dir/report.txt w]
+puts $report [report_cell_usage]
+close $report
+report_cell_usage > $out_dir/cells.txt
+report_checks -path_count 10 -format end > $out_dir/paths_end.txt
+report_checks -path_count 3 > $out_dir/paths_full.txt
+report_wns -max > $out_dir/wns.txt
+report_tns -max > $out_dir/tns.txt
+report_estimate -path_count 4 > $out_dir/estimate.txt
+report_design_area > $out_dir/area.txt
+puts "synth_unit: done $top"
