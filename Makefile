@@ -7,6 +7,7 @@ SYNTH_THREADS ?= $(JOBS)
 BUILD := build
 
 include tools/tools.mk
+include tools/pnr.mk
 
 TOP := kur_top
 TOP_LIST := rtl/kur_top.f

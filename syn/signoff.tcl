@@ -1,0 +1,89 @@
+# Routed unit check at one corner: wiring, setup and hold
+#
+# openroad -exit syn/signoff.tcl, with SIGNOFF_CORNER (WC or BC), RESULTS_DIR,
+# REPORTS_DIR, PLATFORM_DIR, ADDITIONAL_LEFS and that corner's LIB_FILES in the
+# environment.
+# Prints one "signoff:" line a figure and exits 1 when a check fails.
+
+set results $::env(RESULTS_DIR)
+set platform $::env(PLATFORM_DIR)
+
+# Read one corner alone, because the fast libraries lack some arcs of the
+# slow ones, and with both corners read the fast tables of those arcs go unused
+set corner $::env(SIGNOFF_CORNER)
+foreach lib $::env(${corner}_LIB_FILES) {
+  read_liberty $lib
+}
+
+# Read the routed layout
+read_lef $platform/lef/asap7_tech_1x_201209.lef
+read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
+foreach lef $::env(ADDITIONAL_LEFS) {
+  read_lef $lef
+}
+read_def $results/6_final.def
+read_sdc $results/6_final.sdc
+set_propagated_clock [all_clocks]
+read_spef $results/6_final.spef
+
+set failures 0
+
+# Count signal nets with two or more pins and no wire
+set unrouted 0
+set signal_nets 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] ne "SIGNAL"} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts "signoff: signal nets $signal_nets, unrouted $unrouted"
+if {$unrouted != 0} {
+  incr failures
+}
+
+# Count the router's remaining violations; a missing report fails
+set drc_report $::env(REPORTS_DIR)/5_route_drc.rpt
+if {[file exists $drc_report]} {
+  set violations 0
+  set lines 0
+  set handle [open $drc_report r]
+  while {[gets $handle line] >= 0} {
+    if {[string trim $line] ne ""} {
+      incr lines
+    }
+    if {[string match -nocase "*violation type*" $line]} {
+      incr violations
+    }
+  }
+  close $handle
+  puts "signoff: router DRC violations $violations"
+
+  # Text that names no violation is not read as clean
+  if {$violations != 0 || $lines != 0} {
+    incr failures
+  }
+} else {
+  puts "signoff: router DRC report missing ($drc_report)"
+  incr failures
+}
+
+# Worst setup and hold slack
+set setup [sta::format_time [sta::worst_slack_cmd max] 2]
+set hold [sta::format_time [sta::worst_slack_cmd min] 2]
+puts "signoff: corner $corner setup slack $setup ps, hold slack $hold ps"
+if {$setup < 0 || $hold < 0} {
+  incr failures
+}
+report_checks -path_delay max -format end -group_path_count 5
+report_checks -path_delay min -format end -group_path_count 5
+
+puts "signoff: [expr {$failures == 0 ? "pass" : "FAIL"}] ($failures failed checks)"
+exit [expr {$failures == 0 ? 0 : 1}]
