@@ -56,5 +56,70 @@ make lint elab test
 `make lint` runs Verilator and slang on both builds (behavioural RAMs and
 RAM macros), `make elab` reads the whole design through synthesis
 elaboration and refuses latches, loops, undriven and multiply driven nets,
-and `make test` runs the regression of `dv/tests/regression.list`. `make
-synth` synthesizes the design at the ASAP7 slow corner.
+and `make test` builds the top-level testbench, generates every case from
+the reference model and runs the regression of `dv/tests/regression.list`
+(unit benches, top-level cases, random and unknown initial state in both
+simulators, and the three rate runs). Tests listed in
+`dv/tests/known_failures.list` run and are reported but do not fail the
+build. `make formal`, `make mutants` and `make coverage` are the longer
+checks, and `make synth` synthesizes the design at the ASAP7 slow corner.
+The tools behind each step are listed in `tools/README.rst`.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| uplink, 8 layers 64-QAM, 32 antennas, budget 48, channel every 96 vectors, 16,384 vectors | at most 4.4 cycles a vector | 4.139 cycles a vector, 80.4 % of vectors at their cap, bit-exact | `make test` (`top_rate_ul_8x64`) |
+| uplink, 4 layers 64-QAM, budget 24, same conditions | at most 2.2 | 2.132, 70.9 % at their cap, bit-exact | `make test` (`top_rate_ul_4x64`) |
+| downlink, 8 layers, 32 antennas, 16,384 vectors | at most 4.4 | 4.025, bit-exact | `make test` (`top_rate_dl_8`) |
+| Gram and Cholesky, 8 layers 32 antennas (4 layers) | at most 384 (192) cycles a channel | 324 (177) | `make test` (`unit_gram_chol_tolerance`) |
+| precoder EVM against a floating-point regularized zero-forcing precoder, condition number up to 30 | at most -40 dB | -60.1 dB worst | `make test` (`unit_linear`) |
+| Gram and Cholesky results against the reference model, 214 channels | bit-exact | bit-exact | `make test` (`unit_gram_chol_exact`) |
+| engine against fixed-point exhaustive ML and clipped max-log with no cap | equal | equal on 63 of 63 checks | `make test` (`unit_tse_big`) |
+
+Synthesis and layout are described in `syn/README.rst`. With the engine
+built once, the whole design is about 3.75 million cells at the slow corner;
+that run is the kept-engine command in `syn/README.rst`, not yet a make
+target, and `make synth` (flat) did not finish within nine minutes on the
+shared machine. Five units (register
+unit, job unit, DMA, context store, soft-output unit) were laid out one by
+one and pass routing, both corners and equivalence (`make pnr`); the rest
+were not laid out (see the known issues).
+
+## Known issues
+
+- Timing at the slow corner before layout: the MAC array misses 3.0 ns by
+  217 ps on the bank select into the multipliers (`kur_mac_bank.sv`, then
+  `kur_mac_array.sv`), and the path from the stream unit's admitted count
+  into the job unit's error selection misses by up to 669 ps under the
+  pessimistic area wire load (`kur_stream_admit.sv` into `kur_job.sv`); one
+  engine misses by 6 ps in its cost stage. Several units meet the clock by
+  under 20 ps. Found by the first synthesis of the whole design; not fixed.
+- Layout: `kur_stream` and `kur_dispatch` end with 6 and 3 router DRC faults
+  at the RAM macro pins; the Gram and Cholesky unit, the MAC array, the
+  solver and the engines were not laid out, and the engine has no reduced
+  size because its path count, layer count and tuple size are fixed in its
+  RTL. No top-level test has run on a netlist.
+- Area: about 3.75 million cells in all, of which the twelve engines are
+  about 3 million, the MAC array 0.33 million and the solver 0.16 million.
+- Regularized uplink metric: the regularization weight and the corrected
+  slicing scale are published in Q2.16, which leaves up to 3.5 LSB of LLR
+  error against a floating-point max-log with `rho > 0` on mixed QPSK and
+  256-QAM layers; the full model self-test fails its 1 LSB check
+  (`model_selftest_full`, listed in `dv/tests/known_failures.list`).
+- LLR accuracy and hard decisions were measured on the reference model,
+  which matches the RTL bit for bit on every case run, but not on RTL
+  output directly. Hard decisions at 3-layer 64-QAM and 8 dB are close to
+  the 99.9 percent limit (99.93 percent on two of five seeds).
+- At 4 layers the longest time a vector holds its reorder slot is 241 cycles
+  against the design review's bound of about 225, measured with a monitor
+  outside the repository; the testbench does not report slot-hold times.
+- The formal proof of the dispatcher, ledger and reorder buffer is bounded
+  at 16 cycles.
+- On a tie between a channel read or pivot error and a stream or abort error
+  at the same stop position, the code depends on the order of detection
+  (`doc/interface.rst`, Errors).
+- Synthesis elaboration warns that 20 reads of the engine's six-entry path
+  arrays could pass their end; the path index wraps at five, so they do
+  not, but no assertion checks it yet.
+
