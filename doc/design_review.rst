@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by readers who had only the
 requirements and the plan. Each row below is a fault they showed with a
 concrete case, the fix taken into the plan or the specification, and the test
-or run that covers it. A row whose test has not landed says so.
+or run that covers it. Each test named is in ``dv/tests/regression.list``.
+Rows 13 to 17 came from a second reading of the plan.
 
 .. list-table::
    :header-rows: 1
@@ -32,63 +33,70 @@ or run that covers it. A row whose test has not landed says so.
        regularization is 42 times too strong.
      - serious
      - Form ``D (H^H H + rho I) D`` (:doc:`preprocessing`).
-     - model self-test of the regularized metric; top-level case with
-       ``rho > 0`` on mixed modulations; not yet landed
+     - ``model_selftest_full`` (regularized metric against floating point;
+       fails its 1 LSB limit, see row 14) and ``top_corner_mixed_qpsk_256qam``
+       (``rho > 0`` on mixed modulations, bit-exact)
    * - 3
      - One clip distance per job is wrong by 2x on a channel whose block
        exponent differs by one.
      - serious
      - Each context holds its own LLR scale and clip distance, shifted by its
        exponent at publication.
-     - top-level case with consecutive channels of different exponents;
-       not yet landed
+     - ``top_exponent_steps`` (channels whose exponents differ, bit-exact)
    * - 4
      - Four paths end within four cycles; the fourth record is overwritten
        before the soft-output unit takes it.
      - serious
      - Result FIFO per engine written in the path's last step; a full FIFO
        holds the path's next start (:doc:`detection`).
-     - engine bench with small caps and a stalled result port; top-level
-       case with small caps under egress backpressure; not yet landed
+     - ``unit_tse`` (small caps with a stalled result port) and
+       ``top_corner_paths_end_together`` (small caps, egress backpressure)
    * - 5
      - A short frame seen before a pivot failure of an earlier channel either
        hangs admission or makes the code depend on timing.
      - serious
      - Every error carries a stop position; the smallest wins, ties by code;
        a failed context stops admission (:doc:`interface`).
-     - error-pair cases in both detection orders; not yet landed
+     - ``top_error_pivot_short_stream_first``, ``..._late``,
+       ``top_error_read_short_stream_first``, ``..._late``,
+       ``top_error_pivot_then_read``, ``top_error_read_then_pivot``; one
+       order-dependent tie remains (:doc:`interface`, Errors)
    * - 6
      - A factorization left running when a job ends early publishes stale R
        into the next job's context.
      - serious
      - A job closes only when preprocessing is idle; a factorization past the
        stop publishes nothing.
-     - error cases that end a job while preprocessing is busy, each followed
-       by a bit-exact job; not yet landed
+     - ``top_cov_abort_preprocessing_early``, ``..._late``, ``..._steps``,
+       ``..._downlink`` and ``top_error_read``, each followed by a bit-exact
+       job
    * - 7
      - An abort after the last egress beat but before the completion write
        produced an extra one-beat frame.
      - serious
      - The job's code freezes when the egress first presents the frame's
        last beat; later aborts are ignored.
-     - abort sweep around a job's natural end; not yet landed
+     - ``top_abort_sweep_end`` and ``top_cov_abort_sweep_commit``; the
+       control bench ``unit_ctrl`` sweeps the abort across the last beat
    * - 8
      - Frames bound to jobs by TLAST count alone: a lost TLAST shifts every
        later job onto another job's data.
      - serious
      - Start marker with the job's sequence number in TUSER; a job seeks its
        own marker (:doc:`interface`).
-     - framing cases (lost TLAST, missing frame, stale tail after reset,
-       wrong tag), each followed by a bit-exact job; not yet landed
+     - ``top_framing_lost_tlast``, ``top_framing_missing``,
+       ``top_framing_stale_tail_reset``, ``top_framing_wrong_tag``,
+       ``top_framing_short``, ``top_framing_long``, each followed by a
+       bit-exact job
    * - 9
      - A reset of the block alone lets stale AXI beats reach the first
        descriptor fetch after reset.
      - minor
      - The specification requires the AXI and stream peers to be reset with
        the block.
-     - reset-in-traffic cases reset the memory and stream models with the
-       block and access the block in the first cycle after reset; not yet
-       landed
+     - ``top_reset_mid_job``, ``top_reset_after_completed_job`` and
+       ``top_reset_idle_first_access`` (access in the first cycle after
+       reset)
    * - 10
      - Smallest-pivot-first ordering puts layer 2 at the root of the matrix
        ``g00 = 1``, ``g11 = g22 = 2``, ``g12 = 1.8``, although layer 0 is the
@@ -96,14 +104,14 @@ or run that covers it. A row whose test has not landed says so.
      - minor
      - Root chosen by the smallest ``(G^-1)_jj`` with a second factorization
        where needed (:doc:`preprocessing`).
-     - Gram and Cholesky unit bench, ordering case
+     - ``unit_gram_chol_tolerance`` (ordering case)
    * - 11
      - Level 0 selectable: a one-layer search re-resolves the same root and
        fills the tuple with copies.
      - minor
      - Level 0 is never selected; a one-layer search is one step.
-     - engine bench one-layer cases (one node per vector); top-level case
-       ``ul_one_layer_t1``; not yet landed
+     - ``unit_tse`` one-layer cases and ``top_corner_one_layer`` (one node
+       per vector)
    * - 12
      - Side fields (done flag, credit, TLAST) do not fit the macro rows.
      - minor
@@ -116,8 +124,8 @@ or run that covers it. A row whose test has not landed says so.
      - serious
      - The stream tag is the job's sequence number; a job drops whole frames
        of earlier jobs and stops only at a later job's marker.
-     - framing case with a malformed job followed by two jobs; not yet
-       landed
+     - ``top_malformed_then_two_jobs``; ``unit_stream`` (old frame of an
+       earlier job)
    * - 14
      - Uplink regularization adds ``rho ||D x||^2`` to the search metric, so
        amplitude-bit LLRs of 16-QAM are off by 6.4 LSB and decisions lean
@@ -126,25 +134,29 @@ or run that covers it. A row whose test has not landed says so.
      - Each level's metric subtracts its rho-weighted symbol energy plus a
        constant; slicing uses the corrected scale ``e_ll``
        (:doc:`detection`).
-     - model self-test against floating-point max-log with ``rho > 0``;
-       not yet landed
+     - ``model_selftest_full``, which still fails its 1 LSB limit (up to
+       3.5 LSB) because the weight is published in Q2.16; listed as a known
+       issue
    * - 15
      - Metrics that saturate just above the clip range collapse the ML leaf
        on noisy 8-layer vectors.
      - serious
      - Absolute metrics sized for any input (40 bits); only stored
        differences saturate at the clip distance.
-     - engine bench at 8 layers and low SNR; not yet landed
+     - ``unit_tse`` and ``unit_tse_big`` (exhaustive ML and clipped max-log
+       with no cap, up to 8 layers)
    * - 16
      - With T = 16 the tuple radius prunes counter-hypotheses whose LLR lies
        inside the clip (about 8 percent of LLRs at 3-layer 64-QAM).
      - serious
      - At T = 16 the radius also keeps nodes below the clip radius and below
        some bit's counter metric (:doc:`detection`).
-     - accuracy runs at T = 16; not yet landed
+     - ``unit_tse_big`` (clipped max-log at T = 16 against exhaustive
+       search) and ``model_selftest`` (LLRs within 2 LSB of floating-point
+       max-log); no accuracy run on RTL output yet
    * - 17
      - An abort written for job 5 arrives after job 5 closed and kills job 6.
      - serious
      - The abort names the job's sequence number and is ignored unless it
        matches the active job.
-     - control-path test of a late abort; not yet landed
+     - ``top_abort_late_closed_job`` and the abort cases of ``unit_ctrl``
