@@ -13,7 +13,7 @@ TOP := kur_top
 TOP_LIST := rtl/kur_top.f
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP)
 
-.PHONY: all lint elab tb cases test formal mutants model-selftest synth clean
+.PHONY: all lint elab tb cases test coverage formal mutants model-selftest synth clean
 
 all: lint elab test
 
@@ -59,6 +59,11 @@ cases:
 test: tb cases
 	$(PYTHON) dv/run_tests.py --list dv/tests/regression.list \
 		--known dv/tests/known_failures.list --build $(BUILD)/tests --jobs $(JOBS)
+
+# Line, branch and cover point coverage of the regression and the unit benches
+COVERAGE_JOBS ?= $(JOBS)
+coverage:
+	$(PYTHON) dv/coverage/run_coverage.py --jobs $(COVERAGE_JOBS)
 
 # Bounded proofs of the dispatcher, ledger and reorder buffer
 formal:

@@ -1,0 +1,9 @@
+dv/coverage/kur_cov_top.sv
+dv/coverage/kur_cov_engine.sv
+dv/coverage/kur_cov_ctrl.sv
+dv/coverage/kur_cov_regs.sv
+dv/coverage/kur_cov_dma.sv
+dv/coverage/kur_cov_bind_top.sv
+dv/coverage/kur_cov_bind_engine.sv
+dv/coverage/kur_cov_bind_ctrl.sv
+dv/coverage/kur_cov_bind_dma.sv
