@@ -165,6 +165,14 @@ the script commands in order:
      - waits until every expected egress beat has arrived
    * - ``check_memory``
      - compares every line of ``expect_memory.txt`` with the memory now
+   * - ``wait_egress BEATS MAXCYCLES``
+     - waits until BEATS egress beats have arrived since the last reset,
+       fails after MAXCYCLES cycles
+   * - ``check_frame ADDR BASE BPV CODE``
+     - takes the oldest closed ``any_frame`` group; the record at ADDR must
+       hold code 0 if the frame closed on a data beat and CODE if it closed
+       on the error beat, and its ``emitted`` field must equal BASE plus the
+       group's data beats divided by BPV
    * - ``end``
      - runs the rate checks and ends the case; a script without it fails
 
@@ -184,7 +192,14 @@ ordinary line (an aborted frame ends with its error beat, which is exact).
 ``any MIN MAX`` stands for MIN to MAX such beats. The group ends at MAX beats,
 or earlier, once MIN beats have arrived, at the first beat with TUSER or TLAST
 set, which is then compared with the next line. Use it for an aborted job,
-whose emitted vector count depends on when the abort took effect. A beat past
+whose emitted vector count depends on when the abort took effect.
+
+``any_frame MIN MAX`` stands for MIN to MAX beats that end with the frame's
+closing beat, the first beat with TLAST set. Their TKEEP and DATA are not
+compared. The closing beat is either a data beat (TUSER 0) or the error beat
+(TUSER, TLAST, full TKEEP, zero DATA), and a beat with TUSER set that is not
+the error beat fails. Use it for a job whose abort may or may not take
+effect, and check its completion record with ``check_frame``. A beat past
 the end of the file fails at once, so a ``wait`` before ``end`` catches
 extra beats.
 
@@ -200,6 +215,13 @@ way for the source, which also stops until the next ``stream_start``. Without
 a mark the source drops only the beat it was presenting, because no beat
 offered before a reset may reach the block after it, and the sink keeps its
 place.
+
+The source and the sink stop at a reset mark until the reset, and a beat
+that arrives while the sink stands at a mark fails. A run stopped by an
+assertion of the design still prints the failed tally and ends with a
+non-zero exit code. The testbench's in-reset port checks start at the
+second clock edge of the first reset, because a random initial state gives
+the flops their reset only at the first edge.
 
 The memory keeps its contents over a reset and drops every burst in flight.
 
@@ -367,3 +389,294 @@ under a stall, a write burst across 4 KB, ``pready`` in reset, a misplaced
 WLAST and egress TVALID in reset), and one run that refuses the stand-in's
 APB wait states. Each failing run must end with a
 non-zero exit code and the error of the checker that should catch it.
+
+Rate runs
+---------
+
+Three long cases measure the rate targets of the requirements at full size.
+Each runs one job of 16,384 vectors on 32 antennas with a new channel every
+96 vectors, no ingress gaps and no egress backpressure. Every egress beat is
+still compared with the model, so the LLRs and antenna samples of a rate run
+are bit-exact as well. The cases are marked long, so ``make cases`` leaves
+them out. Write them and run each one with the testbench built as in
+`Running a case`_:
+
+.. code-block:: sh
+
+   python3 dv/model/gen_case.py dv/tests/cases/rate_ul_8x64.yaml \
+       dv/tests/cases/rate_ul_4x64.yaml dv/tests/cases/rate_dl_8.yaml \
+       --out build/cases
+   build/tb/obj/kur_tb +case=build/cases/rate_ul_8x64
+   build/tb/obj/kur_tb +case=build/cases/rate_ul_4x64
+   build/tb/obj/kur_tb +case=build/cases/rate_dl_8
+
+Writing the three cases takes one to two minutes, and each run takes under
+a minute in Verilator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 60 20
+
+   * - Case
+     - Job
+     - Limit (cycles a vector)
+   * - ``rate_ul_8x64``
+     - uplink, 8 layers of 64-QAM, T = 8, base budget 48, credit limit 16,
+       SNR 12 dB
+     - 4.4
+   * - ``rate_ul_4x64``
+     - uplink, 4 layers of 64-QAM, T = 8, base budget 24, credit limit 8,
+       SNR 8 dB
+     - 2.2
+   * - ``rate_dl_8``
+     - downlink, 8 layers, condition number 10
+     - 4.4
+
+The uplink SNRs are chosen so that most vectors reach their cap. The case
+notes, printed at the start of the run, give the model's count of vectors
+that reach their cap, the range and mean of the caps and the mean nodes a
+vector. Caps depend only on the data, so the script's read of the job's
+nodes-used register checks the engines' node count against the model.
+
+The ``rate`` line at the end of the run gives the cycles from the first
+ingress beat accepted to the last egress beat, the same divided by the vector
+count, and the limit. A figure above the limit fails the check.
+
+Measured results
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 16 12 36
+
+   * - Case
+     - Cycles
+     - Cycles a vector
+     - Limit
+     - Vectors at their cap (case notes)
+   * - ``rate_ul_8x64``
+     - 67,812
+     - 4.139
+     - 4.4
+     - 13,180 of 16,384 (80.4%)
+   * - ``rate_ul_4x64``
+     - 34,925
+     - 2.132
+     - 2.2
+     - 11,617 of 16,384 (70.9%)
+   * - ``rate_dl_8``
+     - 65,943
+     - 4.025
+     - 4.4
+     - none (downlink)
+
+In uplink the tuple-search engines set the rate. A vector costs one step for
+its start plus one step per node, and the twelve engines take twelve steps a
+cycle, which gives 4.083 and 2.083 cycles a vector at the mean node counts of
+these runs (48.0 and 24.0). The rest of each run is the first channel's
+fetch and factorization before the first vector is admitted, the fill of the
+MAC array and the solver, and the drain of the last searches. In downlink the
+egress port sets the rate, because 32 antenna samples fill four 256-bit
+beats, and the MAC array and the solver take the same four cycles a vector.
+
+The testbench does not yet report the longest time a vector holds its
+reorder slot, from hand-off to release, which :doc:`design_review` asks the
+uplink rate runs to report against 0.8 x 128 vector periods (450 cycles at 8
+layers and 225 at 4 layers).
+
+Coverage
+--------
+
+The coverage run measures line and branch coverage of the RTL and the test
+plan's cover points in Verilator. It builds the top-level testbench with
+``--coverage-line --coverage-user`` and the cover point modules of
+``dv/coverage`` bound into the design, runs every case of ``dv/tests/cases``
+that is not marked long, and then runs the unit benches listed in
+``dv/coverage/units.list``, each built with coverage and with the cover
+points of its own unit. It merges the databases with ``verilator_coverage``
+and reports each RTL file. Run it from the repository root:
+
+.. code-block:: sh
+
+   make coverage
+
+The run passes when all of these hold, and it ends with
+``N passed, N failed`` over them:
+
+- every build and every run passes (a run named in
+  ``dv/tests/known_failures.list`` that fails is reported and left out of the
+  data, because only passing runs count);
+- lines and branches of the RTL, summed over every file after exclusions,
+  reach 90 percent each;
+- every cover point has been hit at least once;
+- every exclusion still matches its code;
+- no source has changed since the build that ran it started, because the
+  data would otherwise mix two versions of the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Option
+     - Effect
+   * - ``--jobs N``
+     - builds and runs on N jobs (default 4)
+   * - ``--only TEXT``
+     - runs only top-level cases whose name contains TEXT, and no unit bench
+   * - ``--no-units``
+     - leaves out the unit benches
+   * - ``--build DIR``
+     - build folder (default ``build/coverage``)
+
+A build is reused while no source in its file lists has changed since the
+build started. To report again on a merged database, run
+``python3 dv/coverage/cov_report.py build/coverage/merged.dat``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Output (``build/coverage/``)
+     - Contents
+   * - ``merged.dat``
+     - merged database of every passing run
+   * - ``holes.txt``
+     - missed lines and arms of each RTL file, by line number
+   * - ``annotated/``
+     - sources annotated by ``verilator_coverage``, with every point below
+       one count marked
+   * - ``logs/``, ``data/``
+     - the log and the database of each run
+
+What is counted
+~~~~~~~~~~~~~~~
+
+A line is a source line of a procedural statement. Continuous assignments
+carry no coverage point in Verilator, so they are not counted. A branch is
+an arm of an ``if`` (the implied ``else`` included), of a ``case`` or of a
+``?:`` operator. Arms that are constant for the configuration are removed by
+Verilator and are not counted either. Points are merged over every instance
+and every parameterization of a module, so a line is covered when any
+instance runs it.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` holds one excluded region a line, as
+``FILE "text" FIRST..LAST KIND reason``. The region runs from FIRST to LAST
+lines after the line of FILE that contains the text (``-2..+0`` takes the
+two lines above it as well), and a region of that line alone needs no
+offsets. Every point whose line lies in the region is left out of both
+figures. The text must occur on exactly one line of the file and some point
+must lie in the region, or the exclusion fails, so an exclusion follows its
+code when lines are added above it and fails when the code changes. There
+are two kinds:
+
+- ``unreachable``: the code cannot run by design, such as the default arm of
+  a full case over an enum state, or a clamp whose condition the design
+  excludes;
+- ``unmeasured``: Verilator 5.052 cannot count the arm. An arm that ends in a
+  ``return`` statement always reads zero, even when it is taken, so the arms
+  of functions written that way are excluded. They are not claimed as
+  covered.
+
+The report prints the totals with and without exclusions.
+
+Test plan cover points
+~~~~~~~~~~~~~~~~~~~~~~
+
+The cover points are ``cover property`` statements, so Verilator counts them
+with ``--coverage-user`` and the report reads them from the database. Those
+of the design are bound in by ``dv/coverage/kur_cov_bind_*.sv``, and those of
+the bus-functional models (see `Cover points`_) count as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test plan item
+     - Cover points
+   * - uplink detection
+     - ``ul_qpsk`` to ``ul_256qam``, ``ul_layers_1`` to ``ul_layers_8``,
+       ``ul_antennas_*`` (8, 9 to 15, 16, 17 to 31, 32), ``ul_tuple_*`` (1,
+       2 to 8, 9 to 15, 16), ``engine_cap_reached``,
+       ``engine_search_complete``, ``ul_credit_off``, ``ul_credit_granted``
+   * - corner cases
+     - ``corner_qpsk_with_256qam``, ``corner_one_layer_tuple_1``,
+       ``corner_publish_egress_stalled``, ``corner_uplink_pivot``,
+       ``engine_cap_without_counters``, ``engine_record_held``
+   * - downlink precoding
+     - ``dl_layers_8``, ``dl_rho_zero``, ``dl_rho_nonzero``, ``dl_saturated``
+   * - recovery
+     - ``code_ok`` to ``code_aborted`` (one for each completion code),
+       ``error_later_wins``
+   * - abort
+     - ``abort_in_flight``, ``abort_no_vector``, ``engine_path_aborted``,
+       ``abort_after_commit``, ``abort_other_seq``, ``abort_no_job``
+   * - reset
+     - ``reset_in_traffic``, ``reset_idle``, ``access_after_reset``
+   * - registers
+     - ``apb_read_refused``, ``apb_write_refused``, ``w1c_meets_set``
+   * - AXI traffic
+     - ``axi_read_error``, ``axi_write_error``, ``dma_reads_full``
+
+Identical channel columns, the rate runs and random initial state have no
+cover point. The first is a property of the channel data and is checked by
+``corner_identical_columns``. The rate cases are long and are left out of
+the coverage run, and random initial state is a run option.
+
+Results
+~~~~~~~
+
+The run on this revision took 49 top-level cases and 9 unit bench runs, all
+passing. Building everything from scratch on 4 jobs took 14 minutes on a
+loaded machine, most of it the top-level build. With every build reused the
+run takes 40 seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Lines
+     - Branches
+   * - RTL after exclusions
+     - 3,005 of 3,017 (99.6%)
+     - 1,185 of 1,192 (99.4%)
+   * - RTL without exclusions
+     - 3,011 of 3,083 (97.7%)
+     - 1,212 of 1,268 (95.6%)
+   * - cover points
+     - 68 of 68 hit
+     -
+
+Every RTL file reaches 90 percent of its lines. Only ``kur_tse_ctx.sv`` stays
+below 90 percent of its branches (13 of 15). These are the points that no
+run reaches:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 40 32
+
+   * - Code
+     - Missed
+     - What would reach it
+   * - ``kur_gram_chol.sv``, stop in the exponent and root phases
+     - A factorization past the job's stop ends at its next step. The
+       aborts and stream errors of the runs stop factorizations only in the
+       entry and step phases, and which phase a case hits moves with the
+       design's timing.
+     - a Cholesky unit bench case that moves the stop below the channel in
+       each phase
+   * - ``kur_gram_chol.sv``, saturated ``1/r_ii``
+     - No pivot small enough to saturate the reciprocal passes the
+       threshold in any run.
+     - a Cholesky unit bench case with a pivot just above the threshold
+   * - ``kur_gram_norm.sv``, scale exponent held at 127 or -128
+     - The extreme descriptors of ``cov_llr_scale_extremes`` (N0 from 2^-8
+       to 2^24, LLR scale from 2^-8 to 256) do not reach either bound.
+     - a proof that the descriptor ranges cannot reach them, then an
+       exclusion
+   * - ``kur_tse_ctx.sv``, slicing scale clamped to 0 or to ``r_ll``
+     - The corrected scale stays inside ``[0, r_ll]`` in every run.
+     - the same kind of proof from the preprocessing formats
