@@ -91,9 +91,20 @@ Each engine offers result records on ``eng_res_valid_i``/``eng_res_i`` in the
 format of :doc:`detection`: a record of ``b`` bits is ``ceil(b/16)`` beats,
 bit entry e in lane ``e mod 16`` of beat ``e div 16``, with ``first`` on the
 first beat and ``last`` on the last. The dispatcher forwards records to the
-soft-output unit on ``res_o`` one beat per cycle. It picks the next record
-round robin over the engines and then takes that engine's beats until the
-``last`` beat, so the beats of one record are never interleaved with another.
+soft-output unit on ``res_o`` one beat per cycle. Between records it picks
+the waiting record of the oldest vector and then takes that engine's beats
+until the ``last`` beat, so the beats of one record are never interleaved with
+another. The age of a record is its slot minus the slot of the oldest
+unreleased vector, modulo D. Every held slot lies less than D vectors after
+that slot, so the age orders waiting records by vector index. Different
+vectors never have equal ages, but the arbiter resolves a tie to the lower
+engine index.
+
+Serving the oldest vector first keeps the record that blocks the in-order
+release from waiting behind younger ones while the soft-output unit is busy,
+which shortens the time a vector holds its slot. The order does not change any
+result, because caps, credit and LLRs depend only on each vector's own record
+and on the nodes used by earlier vectors.
 
 On ``res_o`` every field is passed through unchanged except ``nodes`` on the
 first beat, which the dispatcher replaces with the vector's unused credit
@@ -280,8 +291,8 @@ Both units carry concurrent assertions: every handshake keeps its payload
 stable while it waits, at most one engine gets a vector per cycle and only
 while its ready is high, vectors are handed off once and in index order into
 free slots, no slot is written twice before its release, the beats of a
-record stay together, and a ready engine, an available slot or a finished
-oldest slot never waits.
+record stay together, no waiting record is older than the one started, and
+a ready engine, an available slot or a finished oldest slot never waits.
 
 The unit testbench in ``dv/unit/dispatch`` runs both units with twelve
 engine models of random latency, ready and beat gaps, and an egress sink
@@ -305,9 +316,10 @@ base and limit below 16 and nodes below 32. Its tasks are:
      - Properties
    * - ``safety``
      - hand-off in index order with slot ``v mod 4``, caps equal to a
-       reference ledger, unused credit on ``res_o`` equal to cap minus
-       nodes, every vector on the egress once and in order with its own row,
-       beat count and ``last``
+       reference ledger, a record started only when the other engine's
+       waiting record belongs to a later vector, unused credit on ``res_o``
+       equal to cap minus nodes, every vector on the egress once and in
+       order with its own row, beat count and ``last``
    * - ``progress``
      - with prompt engines and egress, a vector whose slot is free is handed
        off within 6 cycles, and a written oldest slot starts leaving within 5

@@ -67,6 +67,7 @@ module kur_dispatch
   logic [HeldW-1:0] held_q;
 
   logic release_slot;
+  logic [SlotIdxW-1:0] release_pointer;
   logic [SlotIdxW-1:0] cap_rd_slot;
   logic [BudgetW-1:0] cap_rd;
   logic arb_empty;
@@ -208,6 +209,7 @@ module kur_dispatch
       .res_o(res_o),
       .cap_rd_slot_o(cap_rd_slot),
       .cap_rd_i(cap_rd),
+      .release_slot_i(release_pointer),
       .nodes_valid_o(nodes_valid_o),
       .nodes_used_o(nodes_used_o),
       .empty_o(arb_empty)
@@ -226,6 +228,7 @@ module kur_dispatch
       .wr_slot_i(SlotIdxW'(rob_wr_i.slot)),
       .wr_row_i(rob_wr_i.llr),
       .release_o(release_slot),
+      .release_slot_o(release_pointer),
       .out_valid_o(out_valid_o),
       .out_ready_i(out_ready_i),
       .out_o(out_o),

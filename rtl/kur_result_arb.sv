@@ -23,6 +23,9 @@ module kur_result_arb
     output logic [SlotIdxW-1:0] cap_rd_slot_o,
     input  logic [ BudgetW-1:0] cap_rd_i,
 
+    // Slot of the oldest unreleased vector
+    input logic [SlotIdxW-1:0] release_slot_i,
+
     output logic nodes_valid_o,
     output logic [BudgetW-1:0] nodes_used_o,
     output logic empty_o
@@ -30,9 +33,9 @@ module kur_result_arb
 
   logic locked_q;
   logic [Engines-1:0] lock_engine_q;
-  logic [Engines-1:0] last_engine_q;
 
   logic [Engines-1:0] request;
+  logic [Engines-1:0][SlotIdxW-1:0] age;
   logic [Engines-1:0] pick;
   logic pick_any;
 
@@ -46,23 +49,32 @@ module kur_result_arb
   logic take;
   res_t taken;
 
-  // Lowest requester after the last one served, else the lowest overall
-  function automatic logic [Engines-1:0] round_robin(logic [Engines-1:0] requests,
-                                                     logic [Engines-1:0] last);
-    logic [Engines-1:0] after = '0;
-    logic [Engines-1:0] masked;
-    logic [Engines-1:0] candidates;
-    for (int engine = 1; engine < Engines; engine++) begin
-      after[engine] = after[engine-1] | last[engine-1];
-    end
-    masked = requests & after;
-    candidates = (masked != '0) ? masked : requests;
-    return candidates & (~candidates + 1'b1);
-  endfunction
-
   // Stay with a locked engine until its record ends
   assign request = locked_q ? (eng_valid_i & lock_engine_q) : eng_valid_i;
-  assign pick = round_robin(request, last_engine_q);
+
+  // Count each record's age in vectors from the release pointer
+  always_comb begin
+    for (int engine = 0; engine < Engines; engine++) begin
+      age[engine] = SlotIdxW'(eng_i[engine].slot) - release_slot_i;
+    end
+  end
+
+  // Serve the oldest record. Every held slot lies within one buffer depth of
+  // the release pointer, so the age orders records by vector index; equal
+  // ages go to the lower engine so that exactly one engine wins.
+  always_comb begin
+    for (int engine = 0; engine < Engines; engine++) begin
+      pick[engine] = request[engine];
+      for (int other = 0; other < Engines; other++) begin
+        if (other < engine) begin
+          pick[engine] = pick[engine] && !(request[other] && age[other] <= age[engine]);
+        end else if (other > engine) begin
+          pick[engine] = pick[engine] && !(request[other] && age[other] < age[engine]);
+        end
+      end
+    end
+  end
+
   assign pick_any = (request != '0);
 
   always_comb begin
@@ -81,14 +93,9 @@ module kur_result_arb
     if (!rst_ni) begin
       locked_q <= 1'b0;
       lock_engine_q <= '0;
-      last_engine_q <= '0;
-      last_engine_q[Engines-1] <= 1'b1;
     end else if (take) begin
       locked_q <= !taken.last;
       lock_engine_q <= pick;
-      if (taken.first) begin
-        last_engine_q <= pick;
-      end
     end
   end
 
@@ -146,6 +153,15 @@ module kur_result_arb
   assign empty_o = !pipe_valid_q && !out_valid_q && !locked_q;
 
 `ifndef SYNTHESIS
+  logic [SlotIdxW-1:0] picked_age;
+
+  always_comb begin
+    picked_age = '0;
+    for (int engine = 0; engine < Engines; engine++) begin
+      picked_age = picked_age | (age[engine] & {SlotIdxW{pick[engine]}});
+    end
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(eng_ready_o))
   else $error("kur_result_arb: more than one engine served");
 
@@ -167,6 +183,10 @@ module kur_result_arb
   else $error("kur_result_arb: result beat changed while stalled");
 
   for (genvar engine = 0; engine < Engines; engine++) begin : gen_engine_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     take && !locked_q && eng_valid_i[engine] |-> age[engine] >= picked_age)
+    else $error("kur_result_arb: record of engine %0d passed over for a younger one", engine);
+
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      eng_valid_i[engine] && !eng_ready_o[engine]
                      |=> eng_valid_i[engine] && $stable(

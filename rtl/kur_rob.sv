@@ -20,6 +20,7 @@ module kur_rob
 
     // Oldest slot read, which frees it
     output logic release_o,
+    output logic [SlotIdxW-1:0] release_slot_o,
 
     output logic  out_valid_o,
     input  logic  out_ready_i,
@@ -172,6 +173,7 @@ module kur_rob
   assign out_o.last = last_beat;
 
   assign release_o = read;
+  assign release_slot_o = release_slot_q;
   assign empty_o = (buffer_count_q == '0) && !read_pending_q;
 
 `ifndef SYNTHESIS

@@ -297,6 +297,25 @@ module kur_dispatch_fv
     end
   end
 
+  // Serve the oldest waiting record first
+  logic [Engines-1:0][TagW-1:0] engine_seq;
+
+  always_comb begin
+    for (int engine = 0; engine < Engines; engine++) begin
+      engine_seq[engine] = slot_seq_q[engine_slot_q[engine]];
+    end
+    if (rst_n) begin
+      for (int engine = 0; engine < Engines; engine++) begin
+        if (eng_res_valid[engine] && eng_res_ready[engine] && eng_res[engine].first
+            && eng_res_valid[1-engine]) begin
+          assert (engine_seq[engine] < engine_seq[1-engine]);
+        end
+      end
+      cover (eng_res_valid == '1 && eng_res[0].first && eng_res[1].first
+             && engine_seq[1] < engine_seq[0]);
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Soft-output stand-in: check the credit, write the slot with its index
   // ---------------------------------------------------------------------------

@@ -16,6 +16,17 @@ module kur_dispatch_tb;
 
   always @(posedge clk) cycle++;
 
+  // End a hung run as a failed check
+  localparam longint unsigned WatchdogCycles = 1_000_000;
+
+  always @(posedge clk) begin
+    if (cycle == WatchdogCycles) begin
+      check(1'b0, $sformatf("watchdog: still running after %0d cycles", WatchdogCycles));
+      $display("%0d passed, %0d failed", checks_passed, checks_failed);
+      $fatal(1, "dispatch bench hung");
+    end
+  end
+
   job_t job;
   logic job_start;
 
