@@ -25,9 +25,9 @@ Rows 13 to 17 came from a second reading of the plan.
        take slot and cap at hand-off (:doc:`dispatch`).
      - rate cases ``rate_ul_8x64`` and ``rate_ul_4x64`` meet 4.4 and 2.2
        cycles a vector; the longest slot-to-release time was measured with a
-       monitor outside the testbench (429 cycles against about 450 at 8
-       layers, 241 against about 225 at 4 layers, a miss listed as a known
-       issue)
+       monitor outside the testbench (431 cycles against about 450 at 8
+       layers, 226 against about 225 at 4 layers with oldest-first result
+       arbitration, a miss by one vector listed as a known issue)
    * - 2
      - ``D H^H H D + rho I`` penalizes integer symbols, so a 64-QAM layer's
        regularization is 42 times too strong.

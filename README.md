@@ -111,11 +111,14 @@ were not laid out (see the known issues).
   which matches the RTL bit for bit on every case run, but not on RTL
   output directly. Hard decisions at 3-layer 64-QAM and 8 dB are close to
   the 99.9 percent limit (99.93 percent on two of five seeds).
-- At 4 layers the longest time a vector holds its reorder slot is 241 cycles
-  against the design review's bound of about 225, measured with a monitor
-  outside the repository; the testbench does not report slot-hold times.
+- At 4 layers the longest time a vector holds its reorder slot is 226 cycles
+  against the design review's bound of about 225 (one vector of 16,384, with
+  oldest-first result arbitration; 241 with round robin), measured with a
+  monitor outside the repository; the testbench does not report slot-hold
+  times.
 - The formal proof of the dispatcher, ledger and reorder buffer is bounded
-  at 16 cycles.
+  at 16 cycles (`make formal`); abc pdr timed out and k-induction needs
+  strengthening invariants that are not written.
 - On a tie between a channel read or pivot error and a stream or abort error
   at the same stop position, the code depends on the order of detection
   (`doc/interface.rst`, Errors).
