@@ -2,7 +2,7 @@
 # Fail unless every tool of the per-landing checks is present
 set -u
 missing=0
-for tool in verilator slang gatesyn python3 make; do
+for tool in verilator slang gatesyn poppy sby yosys eqy python3 make; do
   if command -v "$tool" >/dev/null; then
     echo "tool: $tool: $(command -v "$tool")"
   else
