@@ -61,8 +61,13 @@ the reference model and runs the regression of `dv/tests/regression.list`
 (unit benches, top-level cases, random and unknown initial state in both
 simulators, and the three rate runs). Tests listed in
 `dv/tests/known_failures.list` run and are reported but do not fail the
-build. `make formal`, `make mutants` and `make coverage` are the longer
-checks, and `make synth` synthesizes the design at the ASAP7 slow corner.
+build. CI (`.ci/run`) runs the test command and then the longer checks:
+`make formal` (bounded proofs of the dispatcher, ledger and reorder buffer),
+`make coverage` (line, branch and cover point coverage, at least 90 percent)
+and `make mutants` (the 30 one-line faults of `dv/mutants/mutants.tsv`).
+`make synth` synthesizes the design at the ASAP7 slow corner, and `make
+synth-units` and `make pnr` synthesize and lay out units one by one; these
+run outside CI.
 The tools behind each step are listed in `tools/README.rst`.
 
 ## Measured results
