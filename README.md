@@ -63,8 +63,9 @@ simulators, and the three rate runs). Tests listed in
 `dv/tests/known_failures.list` run and are reported but do not fail the
 build. CI (`.ci/run`) runs the test command and then the longer checks:
 `make formal` (bounded proofs of the dispatcher, ledger and reorder buffer),
-`make coverage` (line, branch and cover point coverage, at least 90 percent)
-and `make mutants` (the 30 one-line faults of `dv/mutants/mutants.tsv`).
+and `make coverage` (line, branch and cover point coverage, at least 90
+percent). `make mutants` runs the one-line faults of
+`dv/mutants/mutants.tsv`; it is not yet part of CI (see the known issues).
 `make synth` synthesizes the design at the ASAP7 slow corner, and `make
 synth-units` and `make pnr` synthesize and lay out units one by one; these
 run outside CI.
@@ -130,4 +131,10 @@ were not laid out (see the known issues).
 - Synthesis elaboration warns that 20 reads of the engine's six-entry path
   arrays could pass their end; the path index wraps at five, so they do
   not, but no assertion checks it yet.
+- Mutants are not yet in CI. The table of 30 drawn faults is committed; its
+  first run (`make mutants`) killed 19 and left 8 survivors, three rows left
+  it (one did not build, two lines changed), and the survivors are being closed by new checks (a cycle
+  watchdog in the control bench for the reset-polarity fault), equivalence
+  proofs in `dv/mutants/eqy/` and at most two written waivers. A full run
+  after those changes had not finished when this list was written.
 
