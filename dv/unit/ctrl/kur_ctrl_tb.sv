@@ -19,6 +19,17 @@ module kur_ctrl_tb;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // End a hung run as a failed check
+  localparam longint unsigned WatchdogCycles = 400_000;
+
+  always @(posedge clk) begin
+    if (cycle == WatchdogCycles) begin
+      check(0, $sformatf("watchdog: still running after %0d cycles", WatchdogCycles));
+      $display("%0d passed, %0d failed", checks_passed, checks_failed);
+      $fatal(1, "control bench hung");
+    end
+  end
+
   kur_reset_sync u_reset_sync (
       .clk_i (clk),
       .rst_ni(rst_pin_n),

@@ -130,6 +130,19 @@ module kur_dma_tb;
   int unsigned errors = 0;
   int unsigned passed = 0;
   int unsigned failed = 0;
+
+  // End a hung run as a failed case
+  localparam longint unsigned WatchdogCycles = 1_000_000;
+
+  always @(posedge clk) begin
+    if (cycle == WatchdogCycles) begin
+      failed++;
+      $display("[%0d] FAIL watchdog: still running after %0d cycles", cycle, WatchdogCycles);
+      $display("%0d passed, %0d failed", passed, failed);
+      $fatal(1, "DMA bench hung");
+    end
+  end
+
   logic [31:0] rng = 32'h1234_5678;
 
   function automatic logic [31:0] random32();

@@ -149,6 +149,21 @@ module tb_gram_chol;
 
   int unsigned cases_passed;
   int unsigned cases_failed;
+
+  // End a hung run as a failed case
+  localparam longint unsigned WatchdogCycles = 2_000_000;
+  longint unsigned watchdog_count = 0;
+
+  always @(posedge clk) begin
+    watchdog_count <= watchdog_count + 1;
+    if (watchdog_count == WatchdogCycles) begin
+      cases_failed++;
+      $display("FAIL watchdog: still running after %0d cycles", WatchdogCycles);
+      $display("%0d passed, %0d failed", cases_passed, cases_failed);
+      $fatal(1, "Gram and Cholesky bench hung");
+    end
+  end
+
   int unsigned case_errors;
   int unsigned model_errors;
   int unsigned exact_cases;

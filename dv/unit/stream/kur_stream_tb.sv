@@ -143,6 +143,19 @@ module kur_stream_tb;
   int unsigned errors = 0;
   int unsigned passed = 0;
   int unsigned failed = 0;
+
+  // End a hung run as a failed case
+  localparam longint unsigned WatchdogCycles = 2_000_000;
+
+  always @(posedge clk) begin
+    if (cycle == WatchdogCycles) begin
+      failed++;
+      $display("[%0d] FAIL watchdog: still running after %0d cycles", cycle, WatchdogCycles);
+      $display("%0d passed, %0d failed", passed, failed);
+      $fatal(1, "stream bench hung");
+    end
+  end
+
   logic [31:0] rng = 32'h0bad_5eed;
   int unsigned salt = 1;
 
