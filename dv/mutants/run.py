@@ -1,15 +1,21 @@
 #!/usr/bin/env python3
-"""Apply each mutant of the table to a copy of the tree and run its test."""
+"""Apply each mutant of the table to a copy of the tree and run its test or its proof."""
 
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
 SUMMARY = re.compile(r"^(?:\w+:\s*)?(\d+) passed, (\d+) failed", re.MULTILINE)
+# A row whose test column holds this word is settled by dv/mutants/eqy/<id>.eqy
+PROOF = "eqy"
+PROOF_TIMEOUT = 1500
+MAX_WAIVERS = 2
 
 
 def read_table(path):
@@ -25,6 +31,27 @@ def read_tests(path):
             name, timeout, command = (part.strip() for part in line.split("|", 2))
             tests[name] = (int(timeout), command)
     return tests
+
+
+def read_waivers(path, ids):
+    """Return the waivers by mutant id and a list of problems with the file."""
+    waived = {}
+    problems = []
+    if not pathlib.Path(path).exists():
+        return waived, problems
+    for number, line in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#") or line.startswith("id\t"):
+            continue
+        name, _, reason = line.partition("\t")
+        if not reason.strip():
+            problems.append(f"{path}:{number}: waiver of {name} has no reason")
+        elif name not in ids:
+            problems.append(f"{path}:{number}: {name} is not in the table")
+        else:
+            waived[name] = reason.strip()
+    if len(waived) > MAX_WAIVERS:
+        problems.append(f"{path}: {len(waived)} waivers, at most {MAX_WAIVERS} are allowed")
+    return waived, problems
 
 
 def apply(copy, row):
@@ -43,43 +70,117 @@ def apply(copy, row):
     return None
 
 
-def run_mutant(row, tests, root, build):
+def builds(tree):
+    """Lint the top level of a tree, so a mutant that does not build is no kill."""
+    lint = subprocess.run(
+        ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+         "--top-module", "kur_top", "-f", "rtl/kur_top.f"],
+        cwd=tree, capture_output=True, text=True)
+    return lint.returncode == 0
+
+
+def fresh(folder):
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+
+
+def run_command(command, cwd, timeout, shell=False):
+    """Return (return code or None on time-out, output); a time-out ends the whole group."""
+    with subprocess.Popen(command, shell=shell, cwd=cwd, stdout=subprocess.PIPE,
+                          stderr=subprocess.STDOUT, text=True, errors="replace",
+                          start_new_session=True) as process:
+        try:
+            output, _ = process.communicate(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            output, _ = process.communicate()
+            return None, output
+    return process.returncode, output
+
+
+def run_test(test, tests, cwd):
+    """Run one regression test in a tree and return (outcome, detail)."""
+    if test not in tests:
+        return "error", f"test '{test}' is not in the regression list"
+    timeout, command = tests[test]
+    log = cwd / "test.log"
+    returncode, output = run_command(command, cwd, timeout, shell=True)
+    log.write_text(output)
+    if returncode is None:
+        return "timeout", f"wall-clock time-out after {timeout} s (log {log})"
+    summaries = SUMMARY.findall(output)
+    if returncode != 0 or not summaries or int(summaries[-1][1]) != 0:
+        return "failed", f"{test} failed (log {log})"
+    return "passed", f"{test} passed"
+
+
+def run_baseline(test, tests, root, build):
+    """Run a test on an unmutated copy, so that a failure can count as a kill."""
+    copy = build / "baseline" / test
+    fresh(copy)
+    for folder in ("rtl", "dv"):
+        shutil.copytree(root / folder, copy / folder,
+                        ignore=shutil.ignore_patterns("__pycache__"))
+    return run_test(test, tests, copy)
+
+
+def run_proof(row, root, build):
+    """Check an equivalence proof between the original tree and the mutated copy."""
     copy = build / row["id"]
-    if copy.exists():
-        shutil.rmtree(copy)
-    copy.mkdir(parents=True)
+    fresh(copy)
+    proof = root / "dv" / "mutants" / "eqy" / f"{row['id']}.eqy"
+    shutil.copytree(root / "rtl", copy / "gold" / "rtl")
+    shutil.copytree(root / "rtl", copy / "gate" / "rtl")
+    reason = apply(copy / "gate", row)
+    if reason:
+        return "removed", reason
+    if not builds(copy / "gate"):
+        return "removed", "does not build"
+    if not proof.exists():
+        return "error", f"proof {proof.relative_to(root)} is missing"
+    log = copy / "proof.log"
+    returncode, output = run_command(["eqy", "-f", "-d", "proof", str(proof)], copy,
+                                     PROOF_TIMEOUT)
+    log.write_text(output)
+    if returncode is None:
+        return "survived", f"proof time-out after {PROOF_TIMEOUT} s, undecided (log {log})"
+    done = re.findall(r"DONE \((\w+), rc=(\d+)\)", output)
+    if returncode == 0 and done and done[-1][0] == "PASS":
+        return "proved", f"{proof.relative_to(root)} passed (log {log})"
+    status = done[-1][0] if done else "no result"
+    return "survived", f"{proof.relative_to(root)} ended {status}, not proved (log {log})"
+
+
+def run_mutant(row, tests, root, build):
+    """Return (outcome, detail) of the row's test on a mutated copy."""
+    if row["test"] == PROOF:
+        return run_proof(row, root, build)
+    copy = build / row["id"]
+    fresh(copy)
     for folder in ("rtl", "dv"):
         shutil.copytree(root / folder, copy / folder,
                         ignore=shutil.ignore_patterns("__pycache__"))
     reason = apply(copy, row)
     if reason:
-        return row, "removed", reason
+        return "removed", reason
+    if not builds(copy):
+        return "removed", "does not build"
+    return run_test(row["test"], tests, copy)
 
-    # A mutant that does not build is no kill
-    lint = subprocess.run(
-        ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-         "--top-module", "kur_top", "-f", "rtl/kur_top.f"],
-        cwd=copy, capture_output=True, text=True)
-    if lint.returncode != 0:
-        return row, "removed", "does not build"
 
-    test = row["test"]
-    if test not in tests:
-        return row, "error", f"test '{test}' is not in the regression list"
-    timeout, command = tests[test]
-    log = copy / "test.log"
-    try:
-        result = subprocess.run(command, shell=True, cwd=copy, stdout=subprocess.PIPE,
-                                stderr=subprocess.STDOUT, text=True, errors="replace",
-                                timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return row, "survived", "wall-clock time-out (no kill)"
-    log.write_text(result.stdout)
-    summaries = SUMMARY.findall(result.stdout)
-    failed = result.returncode != 0 or not summaries or int(summaries[-1][1]) != 0
-    if failed:
-        return row, "killed", f"{test} failed (log {log})"
-    return row, "survived", f"{test} passed"
+def verdict(row, outcome, detail, baseline):
+    """Combine the mutant run with the baseline of its test."""
+    if outcome in ("removed", "error", "proved", "survived"):
+        return outcome, detail
+    if outcome == "passed":
+        return "survived", detail
+    if outcome == "timeout":
+        return "survived", f"{detail}, no kill"
+    base_outcome, base_detail = baseline.get(row["test"], ("error", "no baseline"))
+    if base_outcome != "passed":
+        return "error", f"{detail}, but the test fails without the mutant too ({base_detail})"
+    return "killed", detail
 
 
 def main():
@@ -88,47 +189,72 @@ def main():
     parser.add_argument("--tests", default="dv/tests/regression.list")
     parser.add_argument("--waived", default="dv/mutants/waived.tsv")
     parser.add_argument("--build", default="build/mutants")
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--only", nargs="*", help="mutant ids")
     args = parser.parse_args()
 
     root = pathlib.Path.cwd()
     build = root / args.build
     build.mkdir(parents=True, exist_ok=True)
-    rows = read_table(args.table)
+    all_rows = read_table(args.table)
+    rows = all_rows
     if args.only:
         rows = [row for row in rows if row["id"] in args.only]
+        unknown = sorted(set(args.only) - {row["id"] for row in rows})
+        if unknown:
+            print(f"mutants: not in the table: {' '.join(unknown)}")
+            return 1
     tests = read_tests(args.tests)
-    waived = {}
-    if pathlib.Path(args.waived).exists():
-        for line in pathlib.Path(args.waived).read_text().splitlines():
-            if line.strip() and not line.startswith("#"):
-                name, _, reason = line.partition("\t")
-                waived[name] = reason
+    waived, problems = read_waivers(args.waived, {row["id"] for row in all_rows})
+    for problem in problems:
+        print(f"mutants: {problem}")
 
-    results = {}
-    print(f"mutants: running {len(rows)} on {args.jobs} jobs", flush=True)
+    # Run each test on the unmutated tree alongside the mutants
+    baseline_tests = sorted({row["test"] for row in rows if row["test"] in tests})
+    proofs = sum(1 for row in rows if row["test"] == PROOF)
+    print(f"mutants: running {len(rows)} ({proofs} by proof) and {len(baseline_tests)} baseline "
+          f"tests on {args.jobs} jobs", flush=True)
+    baseline = {}
+    outcomes = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_mutant, row, tests, root, build) for row in rows]
+        futures = {}
+        # Start the proofs first, since they take longest
+        for row in rows:
+            if row["test"] == PROOF:
+                futures[pool.submit(run_mutant, row, tests, root, build)] = ("mutant", row["id"])
+        for test in baseline_tests:
+            futures[pool.submit(run_baseline, test, tests, root, build)] = ("baseline", test)
+        for row in rows:
+            if row["test"] != PROOF:
+                futures[pool.submit(run_mutant, row, tests, root, build)] = ("mutant", row["id"])
         for future in concurrent.futures.as_completed(futures):
-            row, verdict, detail = future.result()
-            results[row["id"]] = verdict
-            print(f"{row['id']} {verdict}: {row['file']}:{row['line']} by {row['test']}; {detail}",
-                  flush=True)
+            kind, name = futures[future]
+            outcome, detail = future.result()
+            if kind == "baseline":
+                baseline[name] = (outcome, detail)
+                print(f"baseline {name}: {outcome}; {detail}", flush=True)
+            else:
+                outcomes[name] = (outcome, detail)
+                print(f"{name} run: {outcome}; {detail}", flush=True)
 
-    killed = sum(1 for verdict in results.values() if verdict == "killed")
-    removed = sum(1 for verdict in results.values() if verdict == "removed")
-    survivors = [name for name, verdict in results.items() if verdict in ("survived", "error")]
-    unwaived = [name for name in survivors if name not in waived]
-    for name in sorted(survivors):
-        note = f"waived: {waived[name]}" if name in waived else "not waived"
-        print(f"survivor {name}: {note}")
-    print(f"mutants: {killed} killed, {len(survivors)} survived, {removed} removed")
-    if len(waived) > 2:
-        print("mutants: more than two waivers")
-        return 1
-    print(f"mutants: {killed + len(survivors) - len(unwaived)} passed, {len(unwaived)} failed")
-    return 1 if unwaived else 0
+    counts = {}
+    failures = []
+    for row in rows:
+        name = row["id"]
+        result, detail = verdict(row, *outcomes[name], baseline)
+        if result == "survived" and name in waived:
+            result, detail = "waived", f"{detail}; waived: {waived[name]}"
+        counts[result] = counts.get(result, 0) + 1
+        if result in ("survived", "error"):
+            failures.append(name)
+        print(f"{name} {result}: {row['file']}:{row['line']} by {row['test']}; {detail}")
+
+    order = ("killed", "proved", "waived", "survived", "error", "removed")
+    print("mutants: " + ", ".join(f"{counts.get(key, 0)} {key}" for key in order))
+    passed = sum(counts.get(key, 0) for key in ("killed", "proved", "waived"))
+    failed = len(failures) + len(problems)
+    print(f"mutants: {passed} passed, {failed} failed")
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
