@@ -82,19 +82,22 @@ The tools behind each step are listed in `tools/README.rst`.
 | precoder EVM against a floating-point regularized zero-forcing precoder, condition number up to 30 | at most -40 dB | -60.1 dB worst | `make test` (`unit_linear`) |
 | Gram and Cholesky results against the reference model, 214 channels | bit-exact | bit-exact | `make test` (`unit_gram_chol_exact`) |
 | engine against fixed-point exhaustive ML and clipped max-log with no cap | equal | equal on 63 of 63 checks | `make test` (`unit_tse_big`) |
+| RTL line and branch coverage over the regression and unit benches | at least 90 % | 97.7 % lines, 95.6 % branches before exclusions (99.6 % and 99.4 % after 76 excluded points, each with its reason); all 68 cover points hit | `make coverage` |
+| bounded proofs of the dispatcher, ledger and reorder buffer (4-entry buffer, 2 engines) | pass | pass at depth 16 | `make formal` |
 
 Synthesis and layout are described in `syn/README.rst`. With the engine
 built once, the whole design is about 3.75 million cells at the slow corner;
 that run is the kept-engine command in `syn/README.rst`, not yet a make
 target, and `make synth` (flat) did not finish within nine minutes on the
-shared machine. Five units (register
-unit, job unit, DMA, context store, soft-output unit) were laid out one by
-one and pass routing, both corners and equivalence (`make pnr`); the rest
-were not laid out (see the known issues).
+shared machine. Five units (register unit, job unit, DMA, context store,
+soft-output unit) were laid out one by one and pass routing, both corners
+and equivalence (`make pnr`); the rest were not laid out (see the known
+issues).
 
 ## Known issues
 
-- Timing at the slow corner before layout: the MAC array misses 3.0 ns by
+- Timing at the slow corner before layout (the kept-engine synthesis of the
+  whole design in `syn/README.rst`): the MAC array misses 3.0 ns by
   217 ps on the bank select into the multipliers (`kur_mac_bank.sv`, then
   `kur_mac_array.sv`), and the path from the stream unit's admitted count
   into the job unit's error selection misses by up to 669 ps under the
@@ -116,7 +119,8 @@ were not laid out (see the known issues).
 - LLR accuracy and hard decisions were measured on the reference model,
   which matches the RTL bit for bit on every case run, but not on RTL
   output directly. Hard decisions at 3-layer 64-QAM and 8 dB are close to
-  the 99.9 percent limit (99.93 percent on two of five seeds).
+  the 99.9 percent limit (lowest 99.93 percent over five seeds of 3,000
+  vectors, `make model-selftest` with other seeds).
 - At 4 layers the longest time a vector holds its reorder slot is 226 cycles
   against the design review's bound of about 225 (one vector of 16,384, with
   oldest-first result arbitration; 241 with round robin), measured with a
@@ -131,10 +135,12 @@ were not laid out (see the known issues).
 - Synthesis elaboration warns that 20 reads of the engine's six-entry path
   arrays could pass their end; the path index wraps at five, so they do
   not, but no assertion checks it yet.
-- Mutants are not yet in CI. The table of 30 drawn faults is committed; its
-  first run (`make mutants`) killed 19 and left 8 survivors, three rows left
-  it (one did not build, two lines changed), and the survivors are being closed by new checks (a cycle
-  watchdog in the control bench for the reset-polarity fault), equivalence
-  proofs in `dv/mutants/eqy/` and at most two written waivers. A full run
-  after those changes had not finished when this list was written.
+- Mutants are not yet in CI. The table of 30 drawn faults is committed. Its
+  first run (`make mutants`) killed 19 and left 8 survivors, and three rows
+  left it (one did not build, two lines changed). The survivors are being
+  closed by new checks (a cycle watchdog in the control bench for the
+  reset-polarity fault), equivalence proofs in `dv/mutants/eqy/` and at most
+  two written waivers in `dv/mutants/waived.tsv`. A full run after those
+  changes had not finished when this list was written, and three rows must
+  still be drawn to replace the removed ones.
 
