@@ -119,8 +119,9 @@ issues).
 - LLR accuracy and hard decisions were measured on the reference model,
   which matches the RTL bit for bit on every case run, but not on RTL
   output directly. Hard decisions at 3-layer 64-QAM and 8 dB are close to
-  the 99.9 percent limit (lowest 99.93 percent over five seeds of 3,000
-  vectors, `make model-selftest` with other seeds).
+  the 99.9 percent limit: `make model-selftest` (seed 1) gives 99.93
+  percent, and runs of its checks on four more seeds gave 99.93 to 100
+  percent.
 - At 4 layers the longest time a vector holds its reorder slot is 226 cycles
   against the design review's bound of about 225 (one vector of 16,384, with
   oldest-first result arbitration; 241 with round robin), measured with a
