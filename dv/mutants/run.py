@@ -85,6 +85,22 @@ def fresh(folder):
     folder.mkdir(parents=True)
 
 
+def descendants(root_pid):
+    """Return every process below root_pid."""
+    listing = subprocess.run(["ps", "-eo", "pid=,ppid="], capture_output=True, text=True).stdout
+    children = {}
+    for line in listing.splitlines():
+        pid, ppid = (int(field) for field in line.split())
+        children.setdefault(ppid, []).append(pid)
+    found = []
+    pending = [root_pid]
+    while pending:
+        for child in children.get(pending.pop(), []):
+            found.append(child)
+            pending.append(child)
+    return found
+
+
 def run_command(command, cwd, timeout, shell=False):
     """Return (return code or None on time-out, output); a time-out ends the whole group."""
     with subprocess.Popen(command, shell=shell, cwd=cwd, stdout=subprocess.PIPE,
@@ -93,6 +109,12 @@ def run_command(command, cwd, timeout, shell=False):
         try:
             output, _ = process.communicate(timeout=timeout)
         except subprocess.TimeoutExpired:
+            # The proof tools start their own process groups, so end the whole tree
+            for pid in descendants(process.pid):
+                try:
+                    os.kill(pid, signal.SIGKILL)
+                except ProcessLookupError:
+                    pass
             os.killpg(process.pid, signal.SIGKILL)
             output, _ = process.communicate()
             return None, output
