@@ -136,12 +136,11 @@ issues).
 - Synthesis elaboration warns that 20 reads of the engine's six-entry path
   arrays could pass their end; the path index wraps at five, so they do
   not, but no assertion checks it yet.
-- Mutants are not yet in CI. The table of 30 drawn faults is committed. Its
-  first run (`make mutants`) killed 19 and left 8 survivors, and three rows
-  left it (one did not build, two lines changed). The survivors are being
-  closed by new checks (a cycle watchdog in the control bench for the
-  reset-polarity fault), equivalence proofs in `dv/mutants/eqy/` and at most
-  two written waivers in `dv/mutants/waived.tsv`. A full run after those
-  changes had not finished when this list was written, and three rows must
-  still be drawn to replace the removed ones.
-
+- Mutants are not yet in CI. Of the 30 drawn faults (`make mutants`,
+  `dv/mutants/README.rst`), 20 are killed by unit benches, 3 are proved
+  equivalent by eqy, 2 are waived with written reasons (`m10`, `m19`), and
+  2 left the table (one does not build, one line is gone). Three survive:
+  `m23` and `m25` in `kur_tse.sv` and `m29` in `kur_subst.sv` read as
+  equivalent, but their eqy proofs did not finish within 1,500 s, so they
+  count as failures, and the last whole-table run ends 25 passed, 3
+  failed. Two replacement rows are still to be drawn.
