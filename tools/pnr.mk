@@ -7,7 +7,8 @@ PD_THREADS ?= 4
 PD_ROOT := $(abspath .)
 
 # Units laid out, and units synthesized alone for the timing figures
-PNR_UNITS ?= kur_regs kur_job kur_dma kur_stream kur_context kur_soft_output kur_dispatch
+PNR_UNITS ?= kur_regs kur_job kur_dma kur_context kur_soft_output kur_stream \
+	kur_dispatch kur_trisolve kur_gram_chol kur_mac_array kur_tse
 SYNTH_UNITS ?= kur_regs kur_job kur_dma kur_stream kur_context kur_soft_output \
 	kur_trisolve kur_dispatch kur_gram_chol kur_mac_array kur_tse
 GATE_UNITS ?= kur_dma
@@ -24,16 +25,35 @@ FAST_LIBS := \
 CELL_MODELS := $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) \
 	$(ASAP7_DIR)/verilog/stdcell/empty.v
 
+# Unit constraints where the unit has its own, else the block's
+unit_sdc = $(firstword $(wildcard syn/$(1)/$(1).sdc) syn/kur_top.sdc)
+export KUR_SYN_DIR := $(PD_ROOT)/syn
+
 unit_dir = $(PD_BUILD)/unit/$(1)
 flow_dir = $(PD_BUILD)/pnr/$(1)
 flow_results = $(PD_BUILD)/pnr/$(1)/results/asap7/$(1)/base
 flow_reports = $(PD_BUILD)/pnr/$(1)/reports/asap7/$(1)/base
 
-.PHONY: pnr synth-units $(addprefix synth-,$(SYNTH_UNITS)) \
-	$(addprefix pnr-,$(PNR_UNITS)) $(addprefix eqcheck-,$(PNR_UNITS)) \
+PNR_TARGETS := $(foreach step,pnr flow signoff eqcheck,$(addprefix $(step)-,$(PNR_UNITS)))
+.PHONY: pnr synth-units $(addprefix synth-,$(SYNTH_UNITS)) $(PNR_TARGETS) \
 	$(addprefix gate-,$(GATE_UNITS))
 
-pnr: $(addprefix eqcheck-,$(PNR_UNITS)) $(addprefix gate-,$(GATE_UNITS))
+# Every unit in turn, then one summary line a unit; a unit that fails or
+# leaves a report missing fails the target after the others have run
+pnr:
+	status=0; \
+	$(MAKE) --no-print-directory -k \
+		$(foreach unit,$(PNR_UNITS),signoff-$(unit) eqcheck-$(unit)) \
+		$(addprefix gate-,$(GATE_UNITS)) || status=1; \
+	python3 syn/check_layout.py --build $(PD_BUILD) $(PNR_UNITS) || status=1; \
+	exit $$status
+
+# One unit, with its summary line
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	status=0; \
+	$(MAKE) --no-print-directory -k signoff-$* eqcheck-$* || status=1; \
+	python3 syn/check_layout.py --build $(PD_BUILD) $* || status=1; \
+	exit $$status
 
 synth-units: $(addprefix synth-,$(SYNTH_UNITS))
 
@@ -42,16 +62,16 @@ $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 	@echo "synth: $*"
 	rm -rf $(call unit_dir,$*)
 	mkdir -p $(call unit_dir,$*)
-	gatesyn tools/synth_unit.tcl $* $(TOP_LIST) syn/kur_top.sdc \
+	gatesyn tools/synth_unit.tcl $* $(TOP_LIST) $(call unit_sdc,$*) \
 		$(call unit_dir,$*) $(PD_THREADS) $(SLOW_LIBS) \
 		> $(call unit_dir,$*)/synth.log 2>&1 || \
 		{ tail -n 20 $(call unit_dir,$*)/synth.log; exit 1; }
 	@grep -h "FLOW-040" $(call unit_dir,$*)/synth.log
 	@cat $(call unit_dir,$*)/wns.txt
 
-# Layout under the stock flow, then the wiring, DRC and two-corner timing check
-$(addprefix pnr-,$(PNR_UNITS)): pnr-%: synth-%
-	@echo "pnr: $* (log in $(call flow_dir,$*).log)"
+# Layout under the stock flow
+$(addprefix flow-,$(PNR_UNITS)): flow-%: synth-%
+	@echo "flow: $* (log in $(call flow_dir,$*).log)"
 	rm -rf $(call flow_dir,$*)
 	mkdir -p $(call flow_dir,$*)
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
@@ -61,6 +81,9 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: synth-%
 		SYNTH_NETLIST_FILES=$(abspath $(call unit_dir,$*)/$*.v) \
 		> $(call flow_dir,$*).log 2>&1 || \
 		{ tail -n 30 $(call flow_dir,$*).log; exit 1; }
+
+# Wiring, DRC and timing of the routed unit, one corner at a time
+$(addprefix signoff-,$(PNR_UNITS)): signoff-%: flow-%
 	failed=0; \
 	for corner in WC BC; do \
 		SIGNOFF_CORNER=$$corner \
@@ -76,16 +99,25 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: synth-%
 	done; \
 	exit $$failed
 
-# Equivalence of the routed netlist and the RTL; only exit 0 passes
-$(addprefix eqcheck-,$(PNR_UNITS)): eqcheck-%: pnr-%
+# Equivalence of the routed netlist and the RTL; only exit 0 proves it, and
+# the result goes to equivalence.txt for the report check
+$(addprefix eqcheck-,$(PNR_UNITS)): eqcheck-%: flow-%
 	@echo "eqcheck: $*"
 	cp $(call flow_results,$*)/6_final.v $(call unit_dir,$*)/in/net.v
 	tools/eqcheck_job.sh $* $(SLOW_LIBS) > $(call unit_dir,$*)/eq.yaml
 	cd $(call unit_dir,$*) && eqcheck --config eq.yaml > eq.out 2>&1; \
-		status=$$?; grep "Verdict" eq.out; exit $$status
+		status=$$?; grep "Verdict" eq.out; \
+		case $$status in \
+			0) result=proved ;; \
+			2) result=undecided ;; \
+			*) result=failed ;; \
+		esac; \
+		echo "equivalence: $$result (exit $$status)" \
+			> $(abspath $(call flow_dir,$*))/equivalence.txt; \
+		exit $$status
 
 # Synthesized and routed netlists from unknown state in four-state simulation
-$(addprefix gate-,$(GATE_UNITS)): gate-%: eqcheck-%
+$(addprefix gate-,$(GATE_UNITS)): gate-%: flow-%
 	@echo "gate: $* netlists from X"
 	mkdir -p $(PD_BUILD)/gate
 	for netlist in $(call unit_dir,$*)/$*.v $(call flow_results,$*)/6_final.v; do \

@@ -39,7 +39,12 @@ if {[info exists ::env(SYNTH_KEEP)] && $::env(SYNTH_KEEP) ne ""} {
 
 read_rtl -top $top -define KUR_RAM_MACROS -define SYNTHESIS [list_sources $file_list]
 link_design $top
-read_sdc $sdc
+# Unit constraints may source the shared budgets in KUR_SYN_DIR
+if {[info exists ::env(KUR_SYN_DIR)]} {
+  read_sdc -read_dir $::env(KUR_SYN_DIR) $sdc
+} else {
+  read_sdc $sdc
+}
 
 # Reference for the equivalence checker
 if {![info exists ::env(SYNTH_NO_REFERENCE)] || !$::env(SYNTH_NO_REFERENCE)} {
