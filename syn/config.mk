@@ -5,7 +5,9 @@ PROJECT_HOME ?= $(abspath $(SYN_DIR)/..)
 
 export PLATFORM = asap7
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
-export SDC_FILE = $(PROJECT_HOME)/syn/kur_top.sdc
+export KUR_SYN_DIR = $(PROJECT_HOME)/syn
+export SDC_FILE = $(firstword $(wildcard $(KUR_SYN_DIR)/$(DESIGN_NAME)/$(DESIGN_NAME).sdc) \
+	$(KUR_SYN_DIR)/kur_top.sdc)
 
 # Netlist from the project's synthesis step
 export SYNTH_NETLIST_FILES ?= $(PROJECT_HOME)/build/pd/unit/$(DESIGN_NAME)/$(DESIGN_NAME).v

@@ -8,6 +8,8 @@
 set channel 8.0
 set row_gap 6.0
 set grid_y 2.16
+set pin_depth 0.024
+set strip_depth 0.1
 
 set block [ord::get_db_block]
 set core [$block getCoreArea]
@@ -15,6 +17,7 @@ set dbu [$block getDefUnits]
 set core_x0 [expr {[$core xMin] / double($dbu)}]
 set core_y0 [expr {[$core yMin] / double($dbu)}]
 set core_x1 [expr {[$core xMax] / double($dbu)}]
+set m5 [[ord::get_db_tech] findLayer M5]
 
 # Collect the macros in name order
 set macros {}
@@ -39,5 +42,14 @@ foreach inst $macros {
   place_macro -macro_name [$inst getName] -location [list $x_snapped $y] -orientation R0 -exact
   $inst setPlacementStatus FIRM
   puts "place_macros: [$inst getName] at $x_snapped $y"
+
+  # Block M5 over the strip between the pins and the macro's own M4
+  # obstruction. A via dropped there from M5 widens the M4 landing into the
+  # power rails beside the pin, which the router left as spacing faults.
+  set strip_x0 [expr {round(($x_snapped + $pin_depth) * $dbu)}]
+  set strip_x1 [expr {round(($x_snapped + $strip_depth) * $dbu)}]
+  set strip_y0 [expr {round($y * $dbu)}]
+  set strip_y1 [expr {round(($y + $height) * $dbu)}]
+  odb::dbObstruction_create $block $m5 $strip_x0 $strip_y0 $strip_x1 $strip_y1
   set x [expr {$x_snapped + $width + $channel}]
 }

@@ -27,11 +27,31 @@ set_propagated_clock [all_clocks]
 read_spef $results/6_final.spef
 
 set failures 0
+set block [ord::get_db_block]
+set dbu [$block getDefUnits]
+
+# Placed cells without fill, macros, core and die
+set cells 0
+set macros 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    incr macros
+  } elseif {[$master getType] ne "CORE_SPACER"} {
+    incr cells
+  }
+}
+set core [$block getCoreArea]
+set die [$block getDieArea]
+set core_area [expr {round([$core dx] / double($dbu) * [$core dy] / double($dbu))}]
+set die_x [expr {[$die dx] / double($dbu)}]
+set die_y [expr {[$die dy] / double($dbu)}]
+puts "signoff: cells $cells, macros $macros, core area $core_area um2, die $die_x x $die_y um"
 
 # Count signal nets with two or more pins and no wire
 set unrouted 0
 set signal_nets 0
-foreach net [[ord::get_db_block] getNets] {
+foreach net [$block getNets] {
   if {[$net getSigType] ne "SIGNAL"} {
     continue
   }
