@@ -82,9 +82,9 @@ $(addprefix flow-,$(PNR_UNITS)): flow-%: synth-%
 		> $(call flow_dir,$*).log 2>&1 || \
 		{ tail -n 30 $(call flow_dir,$*).log; exit 1; }
 
-# Wiring, DRC and timing of the routed unit, one corner at a time
+# Wiring, DRC and timing of the routed unit, both corners at once
 $(addprefix signoff-,$(PNR_UNITS)): signoff-%: flow-%
-	failed=0; \
+	pids=""; \
 	for corner in WC BC; do \
 		SIGNOFF_CORNER=$$corner \
 		RESULTS_DIR=$(abspath $(call flow_results,$*)) \
@@ -93,10 +93,12 @@ $(addprefix signoff-,$(PNR_UNITS)): signoff-%: flow-%
 		ADDITIONAL_LEFS=$(ASAP7_DIR)/lef/fakeregfile_128x64.lef \
 		WC_LIB_FILES="$(SLOW_LIBS)" BC_LIB_FILES="$(FAST_LIBS)" \
 		openroad -exit -no_init syn/signoff.tcl \
-			> $(call flow_dir,$*)/signoff_$$corner.log 2>&1; \
-		test $$? -eq 0 || failed=1; \
-		grep "^signoff:" $(call flow_dir,$*)/signoff_$$corner.log; \
+			> $(call flow_dir,$*)/signoff_$$corner.log 2>&1 & \
+		pids="$$pids $$!"; \
 	done; \
+	failed=0; \
+	for pid in $$pids; do wait $$pid || failed=1; done; \
+	grep -h "^signoff:" $(call flow_dir,$*)/signoff_WC.log $(call flow_dir,$*)/signoff_BC.log; \
 	exit $$failed
 
 # Equivalence of the routed netlist and the RTL; only exit 0 proves it, and
