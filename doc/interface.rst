@@ -647,14 +647,43 @@ emitted in order.
      - number of vectors admitted when the abort took effect
 
 A channel that fails is not used, and no vector of it or after it is
-admitted. Preprocessing of a channel at or past the stop position is
-abandoned, and such a channel is not fetched at all. Note that a channel
-whose first vector equals a stop position already kept is therefore never
-read, so a channel read or pivot error that would tie with a kept stream or
-abort error at that position is not raised, while the same error raised
-first wins the tie by its lower code. That one tie is the only case in which
-the code depends on the order of detection. The completion record's ``emitted`` field is the number of
-vectors emitted, which equals the stop position except for an aborted job,
+admitted. A channel c whose first vector ``c*G`` lies past the kept stop
+position is not fetched, and its preprocessing is abandoned. A channel whose
+first vector equals the kept stop position is still fetched and factorized
+while the kept code is above 4, so that its channel read error or pivot error
+is raised and, having the lower code, replaces the kept code. Vectors of that
+channel are still not admitted, and the job closes only once its
+preprocessing has ended. Codes 1 and 2 are raised before any channel is
+fetched, so no channel is fetched after them. The completion code is
+therefore a function of the stop positions and codes alone, whatever the
+order in which the errors are detected.
+
+Only these errors can tie at one stop position:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Stop position
+     - Errors
+     - Code
+   * - 0
+     - channel 0 fails (3 or 4), and the job's frame is missing (5)
+     - 3 or 4
+   * - ``c*G``
+     - channel c fails (3 or 4), and the frame is short by exactly the
+       vectors from ``c*G`` on (6)
+     - 3 or 4
+   * - ``c*G``
+     - channel c fails (3 or 4), and the abort takes effect while admission
+       waits for channel c (8)
+     - 3 or 4
+
+Code 7 cannot tie with a channel error, because its stop position is the
+vector count, where no channel starts.
+
+The completion record's ``emitted`` field is the number of vectors emitted.
+It equals the stop position except in a job in which an abort took effect,
 whose count is set by when the abort took effect.
 
 Abort
@@ -670,7 +699,9 @@ unless an error with a smaller stop position is already kept.
 
 After an abort that takes effect, whether or not it records code 8, every
 vector already admitted is still emitted, but its search ends at its next
-step as if its node cap were reached. A vector whose
+step as if its node cap were reached. This holds as well when code 8 is
+replaced by a channel read or pivot error at the same stop position, and the
+completion code is then 3 or 4. A vector whose
 search had found no leaf yet is emitted with all-zero LLRs. The LLR values of
 an aborted job's vectors therefore depend on timing; their number does not
 exceed the admitted count and is reported in ``emitted``.
@@ -692,8 +723,9 @@ Events in one cycle
    * - error report in the cycle in which the frame's last beat is first
        presented
      - the beat wins; the error is ignored
-   * - two error reports
-     - the smaller stop position wins; on a tie, the lower code
+   * - two error reports, or an error report and an abort that takes effect
+     - the smaller stop position wins; on a tie, the lower code, as when the
+       two are seen in different cycles
    * - ``DESC_TAIL`` write and a descriptor fetch decision
      - the decision uses the old tail; the new descriptors are fetched
        afterwards, none is skipped or fetched twice
