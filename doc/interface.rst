@@ -653,7 +653,9 @@ first vector equals the kept stop position is still fetched and factorized
 while the kept code is above 4, so that its channel read error or pivot error
 is raised and, having the lower code, replaces the kept code. Vectors of that
 channel are still not admitted, and the job closes only once its
-preprocessing has ended. Codes 1 and 2 are raised before any channel is
+preprocessing has ended. Its error replaces the kept code even when it is
+raised after the frame's error beat has been presented, because the frame
+ends with the error beat for every code above 0. Codes 1 and 2 are raised before any channel is
 fetched, so no channel is fetched after them. The completion code is
 therefore a function of the stop positions and codes alone, whatever the
 order in which the errors are detected.
@@ -693,7 +695,9 @@ A write of ``ABORT`` with ``REQUEST`` set aborts the active job if its
 sequence number's low 16 bits equal ``SEQ`` and its code has not yet been
 frozen. Otherwise the write has no effect. A job's code is frozen in the cycle
 in which the egress first presents its frame's last beat (TVALID with TLAST),
-because a presented beat cannot be withdrawn. An abort that takes effect records
+because a presented beat cannot be withdrawn. The one exception is the tie
+described in `Errors`_, in which a channel read or pivot error still replaces
+a kept code above 4 at the same stop position. An abort that takes effect records
 code 8 with the stop position at the number of vectors admitted so far,
 unless an error with a smaller stop position is already kept.
 
@@ -721,8 +725,10 @@ Events in one cycle
    * - abort write with no active job, or naming another job
      - no effect
    * - error report in the cycle in which the frame's last beat is first
-       presented
-     - the beat wins; the error is ignored
+       presented, or later
+     - the beat wins; the error is ignored, except a channel read or pivot
+       error at the kept stop position while the kept code is above 4, which
+       replaces the code
    * - two error reports, or an error report and an abort that takes effect
      - the smaller stop position wins; on a tie, the lower code, as when the
        two are seen in different cycles
