@@ -389,3 +389,37 @@ and ends at its first step after the record has been taken. Result records
 leave the FIFO in the order in which paths ended, beat by beat, and the beats
 of one record are never interleaved with another. ``idle_o`` is high when
 every path is idle and no record waits in or for the FIFO.
+
+Engine structure
+----------------
+
+``kur_tse`` registers the job constants and instantiates the context copy and
+four stage modules. Each path's state is kept in the stage module that writes
+it, and the other stages read it through that module's ports.
+
+.. list-table:: Stage modules of ``kur_tse``
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Module
+     - Stages
+     - Contents
+   * - ``kur_tse_step``
+     - 0
+     - turn, level selection, end and start of a path, node count and cap,
+       the record offer held while the FIFO is full
+   * - ``kur_tse_cancel``
+     - 1 to 3
+     - received vector, visited symbols and staircases, cancellation, slicing
+       and the four cost tables (``kur_tse_cost``, ``kur_tse_slice``)
+   * - ``kur_tse_update``
+     - 4 and 5
+     - corner search (``kur_tse_corner``), first child, leaf candidates,
+       counter radius, and the write-back of level state, tuple, hypothesis,
+       counters (``kur_tse_leaf``) and radius
+   * - ``kur_tse_record``
+     - after 0
+     - packing of the ending path's record, the result FIFO and the beats
+   * - ``kur_tse_ctx``
+     - 0 to 1
+     - copy of every context slot, written by the broadcast

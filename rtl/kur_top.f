@@ -37,6 +37,10 @@ rtl/kur_tse_slice.sv
 rtl/kur_tse_cost.sv
 rtl/kur_tse_corner.sv
 rtl/kur_tse_leaf.sv
+rtl/kur_tse_step.sv
+rtl/kur_tse_cancel.sv
+rtl/kur_tse_update.sv
+rtl/kur_tse_record.sv
 rtl/kur_tse.sv
 rtl/kur_soft_output.sv
 rtl/kur_top.sv

@@ -23,6 +23,22 @@ package kur_tse_pkg;
   typedef logic [PamIdxW-1:0] pam_idx_t;
   typedef logic [PtrW-1:0] ptr_t;
 
+  // Paths interleaved on the six-stage step pipeline
+  localparam int unsigned Paths = 6;
+  localparam int unsigned PathIdxW = 3;
+
+  typedef logic [PathIdxW-1:0] path_t;
+
+  // Per-bit state in record order (bit j in entry j mod 8 of group j div 8)
+  typedef logic [MaxLayers-1:0][7:0] bits_t;
+  typedef logic [MaxLayers-1:0][7:0][DiffW-1:0] diffs_t;
+  typedef ptr_t [MaxPam-1:0] ptrs_t;
+
+  typedef struct packed {
+    pam_idx_t index_i;
+    pam_idx_t index_q;
+  } symbol_t;
+
   typedef struct packed {
     logic signed [ResW-1:0] re;
     logic signed [ResW-1:0] im;
@@ -42,6 +58,26 @@ package kur_tse_pkg;
     pam_idx_t nearest;
     logic up;
   } slice_t;
+
+  typedef struct packed {
+    slice_t i;
+    slice_t q;
+  } order_t;
+
+  // Step as it moves down the pipeline
+  typedef struct packed {
+    logic valid;
+    logic start;
+    path_t path;
+    logic [CtxW-1:0] ctx;
+    logic [LayerW-1:0] level;
+    logic [LayerW-1:0] low;
+    logic leaf;
+    logic [BitW:0] total;
+    metric_t metric;
+    symbol_t symbol;
+    pam_idx_t row;
+  } step_t;
 
   // Result record as it waits in the FIFO, bits already packed
   typedef struct packed {

@@ -92,8 +92,8 @@ module tb_kur_tse;
   int unsigned waiting_ends;
 
   always @(posedge clk) begin
-    if (rst_n && dut.fifo_in_valid && !dut.fifo_in_ready) refused_cycles <= refused_cycles + 1;
-    if (rst_n && dut.s0_ending && !dut.s0_end) waiting_ends <= waiting_ends + 1;
+    if (rst_n && dut.record_valid && !dut.record_ready) refused_cycles <= refused_cycles + 1;
+    if (rst_n && dut.u_step.s0_ending && !dut.u_step.s0_end) waiting_ends <= waiting_ends + 1;
   end
 
   // Random result backpressure, and whole stalls on request

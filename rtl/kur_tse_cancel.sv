@@ -1,0 +1,269 @@
+// Engine cancellation and cost tables
+
+module kur_tse_cancel
+  import kur_pkg::*;
+  import kur_tse_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [LayerCountW-1:0] layers_i,
+    input mod_e [NumContexts-1:0][MaxLayers-1:0] mods_i,
+
+    // Step launch, and the received vector of a starting path
+    input path_t turn_i,
+    input logic turn_start_i,
+    input logic [LayerW-1:0] turn_level_i,
+    input logic [CtxW-1:0] turn_ctx_i,
+    input symbol_t turn_symbol_i,
+    input z_cplx_t [MaxLayers-1:0] z_i,
+    input step_t s1_i,
+
+    // Context reads, one cycle after their addresses
+    input r_cplx_t [MaxLayers-1:0] row_i,
+    input level_const_t sib_const_i,
+    input level_const_t low_const_i,
+
+    // Stage 3 step, for the state read a stage early
+    output path_t s3_path_o,
+    output logic [LayerW-1:0] s3_level_o,
+    output logic [CtxW-1:0] s3_ctx_o,
+
+    // Stage 4 step
+    output step_t s4_o,
+    output cost_t [MaxPam-1:0] sib_cost_i_o,
+    output cost_t [MaxPam-1:0] sib_cost_q_o,
+    output cost_t [MaxPam-1:0] low_cost_i_o,
+    output cost_t [MaxPam-1:0] low_cost_q_o,
+    output order_t low_order_o,
+    output mod_e low_mod_o,
+    output pam_idx_t near_pos_i_o,
+    output pam_idx_t near_pos_q_o,
+    output ptrs_t sib_ptrs_o,
+    output symbol_t [MaxLayers-1:0] symbols_o,
+
+    output logic idle_o
+);
+
+  // Received vector, visited symbols, staircases, and the dimension value
+  // each level was activated with
+  z_cplx_t [MaxLayers-1:0] z_q[Paths];
+  symbol_t symbol_q[Paths][MaxLayers];
+  ptrs_t ptrs_q[Paths][MaxLayers];
+  res_cplx_t level_a_q[Paths][MaxLayers];
+
+  step_t s2_q;
+  step_t s3_q;
+  step_t s4_q;
+
+  res_cplx_t s2_sib_q;
+  res_cplx_t s2_low_q;
+
+  order_t s3_low_order_q;
+  order_t s4_low_order_q;
+  pam_idx_t s4_near_pos_i_q;
+  pam_idx_t s4_near_pos_q_q;
+  mod_e s3_low_mod_q;
+  mod_e s4_low_mod_q;
+  ptrs_t s4_sib_ptrs_q;
+
+  always_ff @(posedge clk_i) begin
+    if (turn_start_i) begin
+      z_q[turn_i] <= z_i;
+    end
+  end
+
+  // Decode the symbol of every level for the cancellation a stage early: the
+  // visited symbols above, and the child visited in this step
+  logic signed [MaxLayers-1:0][5:0] s1_value_i_q;
+  logic signed [MaxLayers-1:0][5:0] s1_value_q_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int m = 0; m < MaxLayers; m++) begin
+      symbol_t symbol;
+      mod_e mod;
+      mod = mods_i[turn_ctx_i][m];
+      symbol = (m == int'(turn_level_i)) ? turn_symbol_i : symbol_q[turn_i][m];
+      s1_value_i_q[m] <= pam_value(mod, symbol.index_i);
+      s1_value_q_q[m] <= pam_value(mod, symbol.index_q);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: cancel the visited symbols from the lower row
+  // ---------------------------------------------------------------------------
+
+  res_cplx_t s1_low;
+  res_cplx_t s1_sib;
+
+  // The lower level's value is its row of z less the row of R times the
+  // symbols visited on the way down. Recomputing it every step replaces a
+  // stored triangle of residuals per path.
+  always_comb begin
+    s1_low.re = ResW'(z_q[s1_i.path][s1_i.low].re);
+    s1_low.im = ResW'(z_q[s1_i.path][s1_i.low].im);
+    for (int m = 0; m < MaxLayers; m++) begin
+      logic signed [5:0] value_i;
+      logic signed [5:0] value_q;
+      logic signed [ResW-1:0] prod_re;
+      logic signed [ResW-1:0] prod_im;
+      value_i = s1_value_i_q[m];
+      value_q = s1_value_q_q[m];
+      prod_re = ResW'(row_i[m].re) * ResW'(value_i) - ResW'(row_i[m].im) * ResW'(value_q);
+      prod_im = ResW'(row_i[m].re) * ResW'(value_q) + ResW'(row_i[m].im) * ResW'(value_i);
+      if (!s1_i.start && (m >= int'(s1_i.level)) && (m < int'(layers_i))) begin
+        s1_low.re = s1_low.re - prod_re;
+        s1_low.im = s1_low.im - prod_im;
+      end
+    end
+    s1_sib = level_a_q[s1_i.path][s1_i.level];
+  end
+
+  // Keep the value the lower level starts with, for its later siblings. It is
+  // written from its stage 2 register to keep the fan-out off the sum.
+  always_ff @(posedge clk_i) begin
+    if (s2_q.valid) begin
+      level_a_q[s2_q.path][s2_q.low] <= s2_low_q;
+    end
+  end
+
+  // Visited symbols and staircases
+  always_ff @(posedge clk_i) begin
+    if (s1_i.valid && s1_i.start) begin
+      ptrs_q[s1_i.path][s1_i.low] <= '0;
+    end else if (s1_i.valid) begin
+      symbol_q[s1_i.path][s1_i.level] <= s1_i.symbol;
+      ptrs_q[s1_i.path][s1_i.level][s1_i.row] <= ptrs_q[s1_i.path][s1_i.level][s1_i.row] + 1'b1;
+      ptrs_q[s1_i.path][s1_i.low] <= '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_q <= '0;
+    end else begin
+      s2_q <= s1_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s2_sib_q <= s1_sib;
+    s2_low_q <= s1_low;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stages 2 and 3: products, slicing and cost tables
+  // ---------------------------------------------------------------------------
+
+  cost_t [MaxPam-1:0] sib_cost_i;
+  cost_t [MaxPam-1:0] sib_cost_q;
+  cost_t [MaxPam-1:0] low_cost_i;
+  cost_t [MaxPam-1:0] low_cost_q;
+  slice_t s2_slice_i;
+  slice_t s2_slice_q;
+
+  kur_tse_cost u_sib_cost_i (
+      .clk_i(clk_i),
+      .a_i(s2_sib_q.re),
+      .level_i(sib_const_i),
+      .cost_o(sib_cost_i)
+  );
+
+  kur_tse_cost u_sib_cost_q (
+      .clk_i(clk_i),
+      .a_i(s2_sib_q.im),
+      .level_i(sib_const_i),
+      .cost_o(sib_cost_q)
+  );
+
+  kur_tse_cost u_low_cost_i (
+      .clk_i(clk_i),
+      .a_i(s2_low_q.re),
+      .level_i(low_const_i),
+      .cost_o(low_cost_i)
+  );
+
+  kur_tse_cost u_low_cost_q (
+      .clk_i(clk_i),
+      .a_i(s2_low_q.im),
+      .level_i(low_const_i),
+      .cost_o(low_cost_q)
+  );
+
+  kur_tse_slice u_slice_i (
+      .a_i(s2_low_q.re),
+      .level_i(low_const_i),
+      .slice_o(s2_slice_i)
+  );
+
+  kur_tse_slice u_slice_q (
+      .a_i(s2_low_q.im),
+      .level_i(low_const_i),
+      .slice_o(s2_slice_q)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_q <= '0;
+    end else begin
+      s3_q <= s2_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s3_low_order_q.i <= s2_slice_i;
+    s3_low_order_q.q <= s2_slice_q;
+    s3_low_mod_q <= low_const_i.mod;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_q <= '0;
+    end else begin
+      s4_q <= s3_q;
+    end
+  end
+
+  cost_t [MaxPam-1:0] s4_sib_cost_i_q;
+  cost_t [MaxPam-1:0] s4_sib_cost_q_q;
+  cost_t [MaxPam-1:0] s4_low_cost_i_q;
+  cost_t [MaxPam-1:0] s4_low_cost_q_q;
+
+  always_ff @(posedge clk_i) begin
+    s4_sib_cost_i_q <= sib_cost_i;
+    s4_sib_cost_q_q <= sib_cost_q;
+    s4_low_cost_i_q <= low_cost_i;
+    s4_low_cost_q_q <= low_cost_q;
+    s4_low_order_q <= s3_low_order_q;
+    s4_near_pos_i_q <= cost_pos(s3_low_mod_q, s3_low_order_q.i.nearest);
+    s4_near_pos_q_q <= cost_pos(s3_low_mod_q, s3_low_order_q.q.nearest);
+    s4_low_mod_q <= s3_low_mod_q;
+  end
+
+  // Read the sibling's staircase a stage early, to keep the path and level
+  // select off the corner stage. Its pointers change only in stage 1.
+  always_ff @(posedge clk_i) begin
+    s4_sib_ptrs_q <= ptrs_q[s3_q.path][s3_q.level];
+  end
+
+  assign s3_path_o = s3_q.path;
+  assign s3_level_o = s3_q.level;
+  assign s3_ctx_o = s3_q.ctx;
+
+  assign s4_o = s4_q;
+  assign sib_cost_i_o = s4_sib_cost_i_q;
+  assign sib_cost_q_o = s4_sib_cost_q_q;
+  assign low_cost_i_o = s4_low_cost_i_q;
+  assign low_cost_q_o = s4_low_cost_q_q;
+  assign low_order_o = s4_low_order_q;
+  assign low_mod_o = s4_low_mod_q;
+  assign near_pos_i_o = s4_near_pos_i_q;
+  assign near_pos_q_o = s4_near_pos_q_q;
+  assign sib_ptrs_o = s4_sib_ptrs_q;
+
+  for (genvar l = 0; l < MaxLayers; l++) begin : gen_symbols
+    assign symbols_o[l] = symbol_q[s4_q.path][l];
+  end
+
+  assign idle_o = !s2_q.valid && !s3_q.valid && !s4_q.valid;
+
+endmodule

@@ -1,0 +1,530 @@
+// Engine corners, leaf and tuple write-back
+
+module kur_tse_update
+  import kur_pkg::*;
+  import kur_tse_pkg::*;
+(
+    input logic clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // The reset also disables the assertions, which Verilator counts as a synchronous use
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input logic [LayerCountW-1:0] layers_i,
+    input logic [TupleCountW-1:0] tuple_size_i,
+    input mod_e [NumContexts-1:0][MaxLayers-1:0] mods_i,
+    input logic [NumContexts-1:0][DiffW-1:0] clip_i,
+
+    // Step launch, and the level state of the path whose turn it is
+    input path_t turn_i,
+    input logic turn_start_i,
+    input logic turn_visit_i,
+    input logic [LayerW-1:0] turn_level_i,
+    output logic [MaxLayers-1:0] turn_level_valid_o,
+    output metric_t [MaxLayers-1:0] turn_next_metric_o,
+    output symbol_t [MaxLayers-1:0] turn_next_symbol_o,
+    output pam_idx_t [MaxLayers-1:0] turn_next_row_o,
+    output metric_t turn_radius_o,
+
+    // Stage 1 step, for the counter maxima
+    input path_t s1_path_i,
+    input logic [CtxW-1:0] s1_ctx_i,
+    input logic [BitW:0] s1_total_i,
+
+    // Stage 3 step, for the state read a stage early
+    input path_t s3_path_i,
+    input logic [LayerW-1:0] s3_level_i,
+    input logic [CtxW-1:0] s3_ctx_i,
+
+    // Stage 4 step with its cost tables
+    input step_t s4_i,
+    input cost_t [MaxPam-1:0] sib_cost_i_i,
+    input cost_t [MaxPam-1:0] sib_cost_q_i,
+    input cost_t [MaxPam-1:0] low_cost_i_i,
+    input cost_t [MaxPam-1:0] low_cost_q_i,
+    input order_t low_order_i,
+    input mod_e low_mod_i,
+    input pam_idx_t near_pos_i_i,
+    input pam_idx_t near_pos_q_i,
+    input ptrs_t sib_ptrs_i,
+    input symbol_t [MaxLayers-1:0] symbols_i,
+
+    // Search result of the path whose record is offered
+    input  path_t  record_path_i,
+    output logic   record_hyp_valid_o,
+    output bits_t  record_hyp_o,
+    output bits_t  record_has_o,
+    output diffs_t record_diff_o,
+
+    output logic idle_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Path state
+  // ---------------------------------------------------------------------------
+
+  metric_t radius_q[Paths];
+
+  logic [Paths-1:0] hyp_valid_q;
+  metric_t hyp_metric_q[Paths];
+  bits_t hyp_q[Paths];
+  bits_t has_q[Paths];
+  diffs_t diff_s1;
+  diffs_t diff_s5;
+  diffs_t s5_diff;
+  logic s5_leaf;
+  metric_t tuple_q[Paths][MaxTuple];
+  logic [TupleCountW-1:0] tuple_count_q[Paths];
+
+  logic [MaxLayers-1:0] level_valid_q[Paths];
+  metric_t next_metric_q[Paths][MaxLayers];
+  symbol_t next_symbol_q[Paths][MaxLayers];
+  pam_idx_t next_row_q[Paths][MaxLayers];
+  order_t order_q[Paths][MaxLayers];
+  metric_t parent_q[Paths][MaxLayers];
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The visited symbol and row are not needed in the last stage
+  step_t s5_q;
+  // verilator lint_on UNUSEDSIGNAL
+
+  order_t s5_low_order_q;
+
+  logic [DiffW-1:0] s2_dmax_part_q[MaxLayers];
+  logic [DiffW-1:0] s3_dmax_q;
+  metric_t s4_count_radius_q;
+  metric_t s5_count_radius_q;
+
+  logic [DiffW-1:0] step_clip;
+  mod_e [MaxLayers-1:0] step_mods;
+
+  assign step_clip = clip_i[s4_i.ctx];
+  assign step_mods = mods_i[s4_i.ctx];
+
+  // Counter differences, one array per level
+  for (genvar l = 0; l < MaxLayers; l++) begin : gen_diff
+    logic [7:0][DiffW-1:0] diff_q[Paths];
+
+    always_ff @(posedge clk_i) begin
+      if (s5_leaf) begin
+        diff_q[s5_q.path] <= s5_diff[l];
+      end
+    end
+
+    assign record_diff_o[l] = diff_q[record_path_i];
+    assign diff_s1[l] = diff_q[s1_path_i];
+    assign diff_s5[l] = diff_q[s5_q.path];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Counter radius term, stages 1 to 3
+  // ---------------------------------------------------------------------------
+
+  // Largest stored difference per group of eight bits, a missing counter
+  // counting as the clip
+  logic [DiffW-1:0] s1_dmax_part[MaxLayers];
+  logic [DiffW-1:0] s1_clip;
+
+  always_comb begin
+    s1_clip = clip_i[s1_ctx_i];
+    for (int g = 0; g < MaxLayers; g++) begin
+      s1_dmax_part[g] = '0;
+      for (int e = 0; e < 8; e++) begin
+        logic [DiffW-1:0] value;
+        value = has_q[s1_path_i][g][e] ? diff_s1[g][e] : s1_clip;
+        if ((8 * g + e < int'(s1_total_i)) && (value > s1_dmax_part[g])) begin
+          s1_dmax_part[g] = value;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s2_dmax_part_q <= s1_dmax_part;
+  end
+
+  // Combine the per-level maxima
+  logic [DiffW-1:0] s2_dmax;
+
+  always_comb begin
+    s2_dmax = '0;
+    for (int l = 0; l < MaxLayers; l++) begin
+      if (s2_dmax_part_q[l] > s2_dmax) begin
+        s2_dmax = s2_dmax_part_q[l];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s3_dmax_q <= s2_dmax;
+  end
+
+  // Counter radius term from the state at the start of the step
+  metric_t s3_count_radius;
+
+  assign s3_count_radius = hyp_valid_q[s3_path_i] ?
+      hyp_metric_q[s3_path_i] + TseMetricW'(s3_dmax_q) : MetricInf;
+
+  always_ff @(posedge clk_i) begin
+    s4_count_radius_q <= s3_count_radius;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: corners, first child and leaf candidates
+  // ---------------------------------------------------------------------------
+
+  logic sib_found;
+  metric_t sib_metric;
+  pam_idx_t sib_row;
+  pam_idx_t sib_index_i;
+  pam_idx_t sib_index_q;
+
+  // Read the sibling's enumeration state a stage early, to keep the path and
+  // level select off the corner stage. Nothing writes it in between: its
+  // pointers change in stage 1 and its order in stage 5 of the path's steps.
+  mod_e s4_sib_mod_q;
+  order_t s4_sib_order_q;
+
+  always_ff @(posedge clk_i) begin
+    s4_sib_mod_q   <= mods_i[s3_ctx_i][s3_level_i];
+    s4_sib_order_q <= order_q[s3_path_i][s3_level_i];
+  end
+
+  kur_tse_corner u_corner (
+      .clk_i(clk_i),
+      .mod_i(s4_sib_mod_q),
+      .slice_i_i(s4_sib_order_q.i),
+      .slice_q_i(s4_sib_order_q.q),
+      .pointers_i(sib_ptrs_i),
+      .cost_i_i(sib_cost_i_i),
+      .cost_q_i(sib_cost_q_i),
+      .parent_i(parent_q[s4_i.path][s4_i.level]),
+      .found_o(sib_found),
+      .metric_o(sib_metric),
+      .row_o(sib_row),
+      .index_i_o(sib_index_i),
+      .index_q_o(sib_index_q)
+  );
+
+  // Nearest child of the lower level, and for the leaf level every counter leaf
+  metric_t s4_near_metric;
+  metric_t s4_leaf_metric[8];
+  logic s4_new_hyp;
+  logic [DiffW-1:0] s4_delta;
+  logic [DiffW-1:0] s4_near_diff;
+  logic [7:0][DiffW-1:0] s4_leaf_diff;
+  logic [MaxTuple-1:0] s4_above;
+
+  function automatic logic [DiffW-1:0] sat_diff(metric_t high, metric_t low,
+                                                logic [DiffW-1:0] clip);
+    metric_t difference;
+    difference = high - low;
+    return (difference > TseMetricW'(clip)) ? clip : difference[DiffW-1:0];
+  endfunction
+
+  always_comb begin
+    cost_t near_i;
+    cost_t near_q;
+    int unsigned bits;
+    metric_t hyp_metric;
+    near_i = low_cost_i_i[near_pos_i_i];
+    near_q = low_cost_q_i[near_pos_q_i];
+    s4_near_metric = s4_i.metric + TseMetricW'(near_i) + TseMetricW'(near_q);
+    bits = pam_bits(low_mod_i);
+    for (int b = 0; b < 8; b++) begin
+      s4_leaf_metric[b] = MetricInf;
+    end
+    for (int b = 0; b < 4; b++) begin
+      pam_idx_t flip_i;
+      pam_idx_t flip_q;
+      flip_i = kur_pam_tables_pkg::PamFlip[low_mod_i][low_order_i.i.nearest][low_order_i.i.up][b];
+      flip_q = kur_pam_tables_pkg::PamFlip[low_mod_i][low_order_i.q.nearest][low_order_i.q.up][b];
+      if (b < bits) begin
+        s4_leaf_metric[b] = s4_i.metric + TseMetricW'(low_cost_i_i[cost_pos(low_mod_i, flip_i)]) +
+            TseMetricW'(near_q);
+        s4_leaf_metric[bits+b] = s4_i.metric + TseMetricW'(near_i)
+            + TseMetricW'(low_cost_q_i[cost_pos(low_mod_i, flip_q)]);
+      end
+    end
+    hyp_metric = hyp_metric_q[s4_i.path];
+    s4_new_hyp = !hyp_valid_q[s4_i.path] || (s4_near_metric < hyp_metric);
+    s4_delta = sat_diff(hyp_metric, s4_near_metric, step_clip);
+    s4_near_diff = sat_diff(s4_near_metric, hyp_metric, step_clip);
+    for (int b = 0; b < 8; b++) begin
+      s4_leaf_diff[b] =
+          sat_diff(s4_leaf_metric[b], s4_new_hyp ? s4_near_metric : hyp_metric, step_clip);
+    end
+    for (int t = 0; t < MaxTuple; t++) begin
+      s4_above[t] = (t < int'(tuple_count_q[s4_i.path])) && (tuple_q[s4_i.path][t] > s4_near_metric);
+    end
+  end
+
+  // Pack the bits of the visited symbols of levels 1 and up behind the leaf bits
+  bits_t s4_upper_bits;
+  bits_t s5_upper_bits_q;
+
+  always_comb begin
+    logic [BitW:0] offset;
+    s4_upper_bits = '0;
+    offset = (BitW + 1)'(2 * pam_bits(step_mods[0]));
+    for (int l = 1; l < MaxLayers; l++) begin
+      logic [7:0] bits;
+      bits = symbol_bits(step_mods[l], symbols_i[l].index_i, symbols_i[l].index_q);
+      for (int s = 0; s < 8; s++) begin
+        logic [BitW:0] index;
+        logic used;
+        index = offset + (BitW + 1)'(s);
+        used  = (l < int'(layers_i)) && (s < 2 * pam_bits(step_mods[l]));
+        if (used && (index < (BitW + 1)'(MaxBits))) begin
+          s4_upper_bits[index[BitW-1:3]][index[2:0]] = bits[s];
+        end
+      end
+      if (l < int'(layers_i)) begin
+        offset = offset + (BitW + 1)'(2 * pam_bits(step_mods[l]));
+      end
+    end
+  end
+
+  metric_t s5_near_metric_q;
+  logic s5_new_hyp_q;
+  logic [DiffW-1:0] s5_delta_q;
+  logic [DiffW-1:0] s5_near_diff_q;
+  logic [7:0][DiffW-1:0] s5_leaf_diff_q;
+  logic [MaxTuple-1:0] s5_above_q;
+  metric_t s5_clip_near_q;
+  metric_t s5_clip_hyp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s5_q <= '0;
+    end else begin
+      s5_q <= s4_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s5_near_metric_q <= s4_near_metric;
+    s5_new_hyp_q <= s4_new_hyp;
+    s5_delta_q <= s4_delta;
+    s5_near_diff_q <= s4_near_diff;
+    s5_leaf_diff_q <= s4_leaf_diff;
+    s5_above_q <= s4_above;
+    s5_low_order_q <= low_order_i;
+    s5_clip_near_q <= s4_near_metric + TseMetricW'(step_clip);
+    s5_clip_hyp_q <= hyp_metric_q[s4_i.path] + TseMetricW'(step_clip);
+    s5_count_radius_q <= s4_count_radius_q;
+    s5_upper_bits_q <= s4_upper_bits;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 5: write back levels, tuple, counters and radius
+  // ---------------------------------------------------------------------------
+
+  bits_t s5_bits;
+  bits_t s5_hyp;
+  bits_t s5_has;
+  mod_e  s5_leaf_mod;
+
+  assign s5_leaf = s5_q.valid && s5_q.leaf;
+
+  assign s5_leaf_mod = mods_i[s5_q.ctx][0];
+
+  // Bits of the nearest leaf: the visited symbols packed one stage earlier,
+  // and the nearest leaf symbol in the first bits
+  logic [BitW:0] s5_total;
+  logic [3:0] s5_leaf_bits;
+
+  always_comb begin
+    logic [7:0] leaf_symbol;
+    s5_total = s5_q.total;
+    s5_leaf_bits = 4'(2 * pam_bits(s5_leaf_mod));
+    leaf_symbol = symbol_bits(s5_leaf_mod, s5_low_order_q.i.nearest, s5_low_order_q.q.nearest);
+    s5_bits = s5_upper_bits_q;
+    for (int e = 0; e < 8; e++) begin
+      if (e < int'(s5_leaf_bits)) begin
+        s5_bits[0][e] = leaf_symbol[e];
+      end
+    end
+  end
+
+  kur_tse_leaf u_leaf (
+      .total_i(s5_total),
+      .leaf_bits_i(s5_leaf_bits),
+      .new_hyp_i(s5_new_hyp_q),
+      .bits_i(s5_bits),
+      .clip_i(clip_i[s5_q.ctx]),
+      .delta_i(s5_delta_q),
+      .nearest_diff_i(s5_near_diff_q),
+      .leaf_diff_i(s5_leaf_diff_q),
+      .hyp_valid_i(hyp_valid_q[s5_q.path]),
+      .hyp_i(hyp_q[s5_q.path]),
+      .has_i(has_q[s5_q.path]),
+      .diff_i(diff_s5),
+      .hyp_o(s5_hyp),
+      .has_o(s5_has),
+      .diff_o(s5_diff)
+  );
+
+  // Insert the nearest leaf into the tuple
+  metric_t s5_tuple[MaxTuple];
+  logic [TupleCountW-1:0] s5_tuple_count;
+  logic s5_full;
+
+  always_comb begin
+    logic inserted;
+    s5_full  = (tuple_count_q[s5_q.path] == tuple_size_i);
+    inserted = !s5_full || s5_above_q[PamIdxW'(tuple_size_i-1'b1)];
+    for (int t = 0; t < MaxTuple; t++) begin
+      s5_tuple[t] = tuple_q[s5_q.path][t];
+      if (inserted && s5_above_q[t]) begin
+        s5_tuple[t] = (t == 0 || !s5_above_q[t-1]) ? s5_near_metric_q : tuple_q[s5_q.path][t-1];
+      end else if (inserted && (t == int'(tuple_count_q[s5_q.path]))) begin
+        s5_tuple[t] = (t == 0 || !s5_above_q[t-1]) ? s5_near_metric_q : tuple_q[s5_q.path][t-1];
+      end
+    end
+    s5_tuple_count = s5_full ? tuple_count_q[s5_q.path] : tuple_count_q[s5_q.path] + 1'b1;
+  end
+
+  // New radius
+  metric_t s5_radius;
+
+  always_comb begin
+    logic hyp_valid;
+    metric_t clip_radius;
+    metric_t tuple_radius;
+    metric_t count_radius;
+    logic [TupleCountW-1:0] count;
+    count_radius = MetricInf;
+    if (s5_leaf) begin
+      hyp_valid = 1'b1;
+      clip_radius = s5_new_hyp_q ? s5_clip_near_q : s5_clip_hyp_q;
+      count = s5_tuple_count;
+      tuple_radius = (count == tuple_size_i) ? s5_tuple[PamIdxW'(tuple_size_i-1'b1)] : MetricInf;
+    end else begin
+      hyp_valid = hyp_valid_q[s5_q.path];
+      clip_radius = s5_clip_hyp_q;
+      count = tuple_count_q[s5_q.path];
+      tuple_radius = (count == tuple_size_i) ? tuple_q[s5_q.path][PamIdxW'(tuple_size_i - 1'b1)] : MetricInf;
+    end
+    if (!hyp_valid) begin
+      clip_radius = MetricInf;
+    end
+    s5_radius = (tuple_radius < clip_radius) ? tuple_radius : clip_radius;
+    if (tuple_size_i == TupleCountW'(MaxTuple)) begin
+      count_radius = (s5_count_radius_q < clip_radius) ? s5_count_radius_q : clip_radius;
+      if (count_radius > s5_radius) begin
+        s5_radius = count_radius;
+      end
+    end
+    if (s5_q.start) begin
+      s5_radius = MetricInf;
+    end
+  end
+
+  // Level state
+  always_ff @(posedge clk_i) begin
+    if (s5_q.valid) begin
+      if (!s5_q.start) begin
+        level_valid_q[s5_q.path][s5_q.level] <= sib_found;
+        next_metric_q[s5_q.path][s5_q.level] <= sib_metric;
+        next_symbol_q[s5_q.path][s5_q.level] <= '{index_i: sib_index_i, index_q: sib_index_q};
+        next_row_q[s5_q.path][s5_q.level] <= sib_row;
+      end
+      for (int l = 0; l < MaxLayers; l++) begin
+        if (l < int'(s5_q.low)) begin
+          level_valid_q[s5_q.path][l] <= 1'b0;
+        end
+      end
+      if (!s5_q.leaf) begin
+        level_valid_q[s5_q.path][s5_q.low] <= 1'b1;
+        next_metric_q[s5_q.path][s5_q.low] <= s5_near_metric_q;
+        next_symbol_q[s5_q.path][s5_q.low] <= '{
+            index_i: s5_low_order_q.i.nearest,
+            index_q: s5_low_order_q.q.nearest
+        };
+        next_row_q[s5_q.path][s5_q.low] <= '0;
+        order_q[s5_q.path][s5_q.low] <= s5_low_order_q;
+        parent_q[s5_q.path][s5_q.low] <= s5_q.metric;
+      end
+    end
+  end
+
+  // Search results
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hyp_valid_q <= '0;
+      for (int p = 0; p < Paths; p++) begin
+        radius_q[p] <= MetricInf;
+        tuple_count_q[p] <= '0;
+        has_q[p] <= '0;
+      end
+    end else begin
+      if (turn_start_i) begin
+        hyp_valid_q[turn_i] <= 1'b0;
+        tuple_count_q[turn_i] <= '0;
+        has_q[turn_i] <= '0;
+      end
+      if (s5_q.valid) begin
+        radius_q[s5_q.path] <= s5_radius;
+      end
+      if (s5_leaf) begin
+        hyp_valid_q[s5_q.path] <= 1'b1;
+        tuple_count_q[s5_q.path] <= s5_tuple_count;
+        has_q[s5_q.path] <= s5_has;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s5_leaf) begin
+      hyp_metric_q[s5_q.path] <= s5_new_hyp_q ? s5_near_metric_q : hyp_metric_q[s5_q.path];
+      hyp_q[s5_q.path] <= s5_hyp;
+      tuple_q[s5_q.path] <= s5_tuple;
+    end
+  end
+
+  // Read ports
+  for (genvar l = 0; l < MaxLayers; l++) begin : gen_turn
+    assign turn_level_valid_o[l] = level_valid_q[turn_i][l];
+    assign turn_next_metric_o[l] = next_metric_q[turn_i][l];
+    assign turn_next_symbol_o[l] = next_symbol_q[turn_i][l];
+    assign turn_next_row_o[l] = next_row_q[turn_i][l];
+  end
+
+  assign turn_radius_o = radius_q[turn_i];
+  assign record_hyp_valid_o = hyp_valid_q[record_path_i];
+  assign record_hyp_o = hyp_q[record_path_i];
+  assign record_has_o = has_q[record_path_i];
+  assign idle_o = !s5_q.valid;
+
+`ifndef SYNTHESIS
+  // Tuple stays sorted
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s5_leaf |-> (s5_tuple_count <= tuple_size_i))
+  else $error("kur_tse: tuple holds more than T entries");
+
+  for (genvar t = 0; t + 1 < MaxTuple; t++) begin : gen_sorted
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     s5_leaf && (t + 1 < int'(s5_tuple_count)) |-> (s5_tuple[t] <= s5_tuple[t+1]))
+    else $error("kur_tse: tuple out of order at entry %0d", t);
+  end
+
+  // Radius never grows within a vector
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s5_q.valid && !s5_q.start |-> (s5_radius <= radius_q[s5_q.path]))
+  else $error("kur_tse: radius grew");
+
+  // Children come in order of metric, so nothing below the radius is passed over
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s5_q.valid && !s5_q.start && sib_found |-> (sib_metric >= s5_q.metric))
+  else $error("kur_tse: next sibling better than the visited child");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s5_q.valid && !s5_q.leaf |-> (s5_near_metric_q >= s5_q.metric))
+  else $error("kur_tse: first child better than its parent");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   turn_visit_i |-> (next_metric_q[turn_i][turn_level_i] >= parent_q[turn_i][turn_level_i]))
+  else $error("kur_tse: selected child below its parent");
+`endif
+
+endmodule
