@@ -4,7 +4,9 @@ module kur_tse
   import kur_pkg::*;
   import kur_tse_pkg::*;
 #(
-    parameter kur_pkg::cfg_t Cfg = kur_pkg::DefaultCfg
+    parameter kur_pkg::cfg_t Cfg = kur_pkg::DefaultCfg,
+    parameter type start_t = kur_pkg::tse_start_t,
+    parameter type res_t = kur_pkg::res_beat_t
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -20,13 +22,13 @@ module kur_tse
     input logic       bcast_valid_i,
     input ctx_bcast_t bcast_i,
 
-    input  logic       start_valid_i,
-    output logic       start_ready_o,
-    input  tse_start_t start_i,
+    input  logic   start_valid_i,
+    output logic   start_ready_o,
+    input  start_t start_i,
 
-    output logic      res_valid_o,
-    input  logic      res_ready_i,
-    output res_beat_t res_o,
+    output logic res_valid_o,
+    input  logic res_ready_i,
+    output res_t res_o,
 
     output logic idle_o
 );
@@ -120,7 +122,9 @@ module kur_tse
       .mods_o(ctx_mods)
   );
 
-  kur_tse_step u_step (
+  kur_tse_step #(
+      .start_t(start_t)
+  ) u_step (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .layers_i(layers),
@@ -225,7 +229,8 @@ module kur_tse
   );
 
   kur_tse_record #(
-      .Cfg(Cfg)
+      .Cfg  (Cfg),
+      .res_t(res_t)
   ) u_record (
       .clk_i(clk_i),
       .rst_ni(rst_ni),

@@ -51,6 +51,26 @@ module kur_tse_cancel
   ptrs_t ptrs_q[Paths][MaxLayers];
   res_cplx_t level_a_q[Paths][MaxLayers];
 
+  // Read views of the path state; the unused index values read as zero
+  z_cplx_t [MaxLayers-1:0] z_rd[PathSlots];
+  symbol_t symbol_rd[PathSlots][MaxLayers];
+  ptrs_t ptrs_rd[PathSlots][MaxLayers];
+  res_cplx_t level_a_rd[PathSlots][MaxLayers];
+
+  for (genvar p = 0; p < PathSlots; p++) begin : gen_read
+    if (p < Paths) begin : gen_path
+      assign z_rd[p] = z_q[p];
+      assign symbol_rd[p] = symbol_q[p];
+      assign ptrs_rd[p] = ptrs_q[p];
+      assign level_a_rd[p] = level_a_q[p];
+    end else begin : gen_unused
+      assign z_rd[p] = '0;
+      assign symbol_rd[p] = '{default: '0};
+      assign ptrs_rd[p] = '{default: '0};
+      assign level_a_rd[p] = '{default: '0};
+    end
+  end
+
   step_t s2_q;
   step_t s3_q;
   step_t s4_q;
@@ -82,7 +102,7 @@ module kur_tse_cancel
       symbol_t symbol;
       mod_e mod;
       mod = mods_i[turn_ctx_i][m];
-      symbol = (m == int'(turn_level_i)) ? turn_symbol_i : symbol_q[turn_i][m];
+      symbol = (m == int'(turn_level_i)) ? turn_symbol_i : symbol_rd[turn_i][m];
       s1_value_i_q[m] <= pam_value(mod, symbol.index_i);
       s1_value_q_q[m] <= pam_value(mod, symbol.index_q);
     end
@@ -99,8 +119,8 @@ module kur_tse_cancel
   // symbols visited on the way down. Recomputing it every step replaces a
   // stored triangle of residuals per path.
   always_comb begin
-    s1_low.re = ResW'(z_q[s1_i.path][s1_i.low].re);
-    s1_low.im = ResW'(z_q[s1_i.path][s1_i.low].im);
+    s1_low.re = ResW'(z_rd[s1_i.path][s1_i.low].re);
+    s1_low.im = ResW'(z_rd[s1_i.path][s1_i.low].im);
     for (int m = 0; m < MaxLayers; m++) begin
       logic signed [5:0] value_i;
       logic signed [5:0] value_q;
@@ -115,7 +135,7 @@ module kur_tse_cancel
         s1_low.im = s1_low.im - prod_im;
       end
     end
-    s1_sib = level_a_q[s1_i.path][s1_i.level];
+    s1_sib = level_a_rd[s1_i.path][s1_i.level];
   end
 
   // Keep the value the lower level starts with, for its later siblings. It is
@@ -132,7 +152,7 @@ module kur_tse_cancel
       ptrs_q[s1_i.path][s1_i.low] <= '0;
     end else if (s1_i.valid) begin
       symbol_q[s1_i.path][s1_i.level] <= s1_i.symbol;
-      ptrs_q[s1_i.path][s1_i.level][s1_i.row] <= ptrs_q[s1_i.path][s1_i.level][s1_i.row] + 1'b1;
+      ptrs_q[s1_i.path][s1_i.level][s1_i.row] <= ptrs_rd[s1_i.path][s1_i.level][s1_i.row] + 1'b1;
       ptrs_q[s1_i.path][s1_i.low] <= '0;
     end
   end
@@ -242,7 +262,7 @@ module kur_tse_cancel
   // Read the sibling's staircase a stage early, to keep the path and level
   // select off the corner stage. Its pointers change only in stage 1.
   always_ff @(posedge clk_i) begin
-    s4_sib_ptrs_q <= ptrs_q[s3_q.path][s3_q.level];
+    s4_sib_ptrs_q <= ptrs_rd[s3_q.path][s3_q.level];
   end
 
   assign s3_path_o = s3_q.path;
@@ -261,7 +281,7 @@ module kur_tse_cancel
   assign sib_ptrs_o = s4_sib_ptrs_q;
 
   for (genvar l = 0; l < MaxLayers; l++) begin : gen_symbols
-    assign symbols_o[l] = symbol_q[s4_q.path][l];
+    assign symbols_o[l] = symbol_rd[s4_q.path][l];
   end
 
   assign idle_o = !s2_q.valid && !s3_q.valid && !s4_q.valid;

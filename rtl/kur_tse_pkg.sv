@@ -23,9 +23,11 @@ package kur_tse_pkg;
   typedef logic [PamIdxW-1:0] pam_idx_t;
   typedef logic [PtrW-1:0] ptr_t;
 
-  // Paths interleaved on the six-stage step pipeline
+  // Paths interleaved on the six-stage step pipeline. Path state is read
+  // through views of PathSlots entries, one for every value of the index.
   localparam int unsigned Paths = 6;
   localparam int unsigned PathIdxW = 3;
+  localparam int unsigned PathSlots = 2 ** PathIdxW;
 
   typedef logic [PathIdxW-1:0] path_t;
 
@@ -128,15 +130,13 @@ package kur_tse_pkg;
   // Gray bits of a PAM index, most significant in bit 0 of the result
   function automatic logic [3:0] pam_gray(mod_e mod, pam_idx_t index);
     logic [3:0] code;
-    logic [3:0] bits;
     code = index ^ (index >> 1);
-    bits = '0;
-    for (int b = 0; b < 4; b++) begin
-      if (b < pam_bits(mod)) begin
-        bits[b] = code[pam_bits(mod)-1-b];
-      end
-    end
-    return bits;
+    unique case (mod)
+      ModQpsk:  return {3'b000, code[0]};
+      Mod16Qam: return {2'b00, code[0], code[1]};
+      Mod64Qam: return {1'b0, code[0], code[1], code[2]};
+      default:  return {code[0], code[1], code[2], code[3]};
+    endcase
   endfunction
 
   // Bits of a vector: the symbol bits of every level, packed leaf level first

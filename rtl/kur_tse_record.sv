@@ -4,7 +4,8 @@ module kur_tse_record
   import kur_pkg::*;
   import kur_tse_pkg::*;
 #(
-    parameter kur_pkg::cfg_t Cfg = kur_pkg::DefaultCfg
+    parameter kur_pkg::cfg_t Cfg = kur_pkg::DefaultCfg,
+    parameter type res_t = kur_pkg::res_beat_t
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -25,9 +26,9 @@ module kur_tse_record
     input bits_t has_i,
     input diffs_t diff_i,
 
-    output logic      res_valid_o,
-    input  logic      res_ready_i,
-    output res_beat_t res_o,
+    output logic res_valid_o,
+    input  logic res_ready_i,
+    output res_t res_o,
 
     output logic idle_o
 );

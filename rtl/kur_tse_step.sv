@@ -3,7 +3,9 @@
 module kur_tse_step
   import kur_pkg::*;
   import kur_tse_pkg::*;
-(
+#(
+    parameter type start_t = kur_pkg::tse_start_t
+) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
     // The reset also disables the assertions, which Verilator counts as a synchronous use
@@ -13,11 +15,11 @@ module kur_tse_step
     input logic abort_i,
     input mod_e [NumContexts-1:0][MaxLayers-1:0] mods_i,
 
-    input  logic       start_valid_i,
-    output logic       start_ready_o,
+    input  logic   start_valid_i,
+    output logic   start_ready_o,
     // verilator lint_off UNUSEDSIGNAL
     // The sequence number and the received vector are not path control state
-    input  tse_start_t start_i,
+    input  start_t start_i,
     // verilator lint_on UNUSEDSIGNAL
 
     // Level state of the path whose turn it is
@@ -60,6 +62,32 @@ module kur_tse_step
   path_t turn_q;
   step_t s1_q;
 
+  // Read views of the path state; the unused index values read as idle
+  logic [PathSlots-1:0] busy_rd;
+  logic [PathSlots-1:0] abort_rd;
+  logic [BudgetW-1:0] nodes_rd[PathSlots];
+  logic [BudgetW-1:0] cap_rd[PathSlots];
+  logic [SlotW-1:0] slot_rd[PathSlots];
+  logic [CtxW-1:0] ctx_rd[PathSlots];
+
+  for (genvar p = 0; p < PathSlots; p++) begin : gen_read
+    if (p < Paths) begin : gen_path
+      assign busy_rd[p]  = busy_q[p];
+      assign abort_rd[p] = abort_q[p];
+      assign nodes_rd[p] = nodes_q[p];
+      assign cap_rd[p]   = cap_q[p];
+      assign slot_rd[p]  = slot_q[p];
+      assign ctx_rd[p]   = ctx_q[p];
+    end else begin : gen_unused
+      assign busy_rd[p]  = 1'b0;
+      assign abort_rd[p] = 1'b0;
+      assign nodes_rd[p] = '0;
+      assign cap_rd[p]   = '0;
+      assign slot_rd[p]  = '0;
+      assign ctx_rd[p]   = '0;
+    end
+  end
+
   logic s0_busy;
   logic s0_ending;
   logic s0_end;
@@ -97,9 +125,9 @@ module kur_tse_step
     end
   end
 
-  assign s0_busy = busy_q[turn_q];
-  assign s0_ending = s0_busy && (abort_q[turn_q] || abort_i || !s0_found
-                                 || (nodes_q[turn_q] == cap_q[turn_q]));
+  assign s0_busy = busy_rd[turn_q];
+  assign s0_ending = s0_busy && (abort_rd[turn_q] || abort_i || !s0_found
+                                 || (nodes_rd[turn_q] == cap_rd[turn_q]));
   assign s0_visit = s0_busy && !s0_ending;
 
   // An ending path offers its record only while no earlier record is held
@@ -127,9 +155,9 @@ module kur_tse_step
   assign record_path = hold_valid_q ? hold_path_q : turn_q;
   assign record_valid_o = hold_valid_q || s0_end;
   assign record_path_o = record_path;
-  assign record_slot_o = slot_q[record_path];
-  assign record_ctx_o = ctx_q[record_path];
-  assign record_nodes_o = nodes_q[record_path];
+  assign record_slot_o = slot_rd[record_path];
+  assign record_ctx_o = ctx_rd[record_path];
+  assign record_nodes_o = nodes_rd[record_path];
 
   // Path control state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -151,7 +179,7 @@ module kur_tse_step
         abort_q[turn_q] <= 1'b0;
       end
       if (s0_visit) begin
-        nodes_q[turn_q] <= nodes_q[turn_q] + 1'b1;
+        nodes_q[turn_q] <= nodes_rd[turn_q] + 1'b1;
       end
       if (s0_start) begin
         busy_q[turn_q]  <= 1'b1;
@@ -165,7 +193,7 @@ module kur_tse_step
   end
 
   // Launch the step, and read the context row of the lower level at once
-  assign s0_ctx = s0_start ? start_i.ctx : ctx_q[turn_q];
+  assign s0_ctx = s0_start ? start_i.ctx : ctx_rd[turn_q];
   assign s0_low = s0_start ? LayerW'(layers_i - 1'b1) : s0_level - 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -203,6 +231,11 @@ module kur_tse_step
                      busy_q[p] && (nodes_q[p] > BudgetW'(1)) |-> (nodes_q[p] <= cap_q[p]))
     else $error("kur_tse: path %0d passed its cap", p);
   end
+
+  // Path indices stay inside the path state
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (turn_q < PathIdxW'(Paths)) && (hold_path_q < PathIdxW'(Paths)))
+  else $error("kur_tse: path index past the last path");
 
   // Hand-off only to a ready engine
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_valid_i |-> start_ready_o)

@@ -82,6 +82,53 @@ module kur_tse_update
   order_t order_q[Paths][MaxLayers];
   metric_t parent_q[Paths][MaxLayers];
 
+  // Read views of the path state; the unused index values read as zero
+  metric_t radius_rd[PathSlots];
+  logic [PathSlots-1:0] hyp_valid_rd;
+  metric_t hyp_metric_rd[PathSlots];
+  bits_t hyp_rd[PathSlots];
+  bits_t has_rd[PathSlots];
+  metric_t tuple_rd[PathSlots][MaxTuple];
+  logic [TupleCountW-1:0] tuple_count_rd[PathSlots];
+  logic [MaxLayers-1:0] level_valid_rd[PathSlots];
+  metric_t next_metric_rd[PathSlots][MaxLayers];
+  symbol_t next_symbol_rd[PathSlots][MaxLayers];
+  pam_idx_t next_row_rd[PathSlots][MaxLayers];
+  order_t order_rd[PathSlots][MaxLayers];
+  metric_t parent_rd[PathSlots][MaxLayers];
+
+  for (genvar p = 0; p < PathSlots; p++) begin : gen_read
+    if (p < Paths) begin : gen_path
+      assign radius_rd[p] = radius_q[p];
+      assign hyp_valid_rd[p] = hyp_valid_q[p];
+      assign hyp_metric_rd[p] = hyp_metric_q[p];
+      assign hyp_rd[p] = hyp_q[p];
+      assign has_rd[p] = has_q[p];
+      assign tuple_rd[p] = tuple_q[p];
+      assign tuple_count_rd[p] = tuple_count_q[p];
+      assign level_valid_rd[p] = level_valid_q[p];
+      assign next_metric_rd[p] = next_metric_q[p];
+      assign next_symbol_rd[p] = next_symbol_q[p];
+      assign next_row_rd[p] = next_row_q[p];
+      assign order_rd[p] = order_q[p];
+      assign parent_rd[p] = parent_q[p];
+    end else begin : gen_unused
+      assign radius_rd[p] = '0;
+      assign hyp_valid_rd[p] = 1'b0;
+      assign hyp_metric_rd[p] = '0;
+      assign hyp_rd[p] = '0;
+      assign has_rd[p] = '0;
+      assign tuple_rd[p] = '{default: '0};
+      assign tuple_count_rd[p] = '0;
+      assign level_valid_rd[p] = '0;
+      assign next_metric_rd[p] = '{default: '0};
+      assign next_symbol_rd[p] = '{default: '0};
+      assign next_row_rd[p] = '{default: '0};
+      assign order_rd[p] = '{default: '0};
+      assign parent_rd[p] = '{default: '0};
+    end
+  end
+
   // verilator lint_off UNUSEDSIGNAL
   // The visited symbol and row are not needed in the last stage
   step_t s5_q;
@@ -103,6 +150,15 @@ module kur_tse_update
   // Counter differences, one array per level
   for (genvar l = 0; l < MaxLayers; l++) begin : gen_diff
     logic [7:0][DiffW-1:0] diff_q[Paths];
+    logic [7:0][DiffW-1:0] diff_rd[PathSlots];
+
+    for (genvar p = 0; p < PathSlots; p++) begin : gen_read
+      if (p < Paths) begin : gen_path
+        assign diff_rd[p] = diff_q[p];
+      end else begin : gen_unused
+        assign diff_rd[p] = '0;
+      end
+    end
 
     always_ff @(posedge clk_i) begin
       if (s5_leaf) begin
@@ -110,9 +166,9 @@ module kur_tse_update
       end
     end
 
-    assign record_diff_o[l] = diff_q[record_path_i];
-    assign diff_s1[l] = diff_q[s1_path_i];
-    assign diff_s5[l] = diff_q[s5_q.path];
+    assign record_diff_o[l] = diff_rd[record_path_i];
+    assign diff_s1[l] = diff_rd[s1_path_i];
+    assign diff_s5[l] = diff_rd[s5_q.path];
   end
 
   // ---------------------------------------------------------------------------
@@ -130,7 +186,7 @@ module kur_tse_update
       s1_dmax_part[g] = '0;
       for (int e = 0; e < 8; e++) begin
         logic [DiffW-1:0] value;
-        value = has_q[s1_path_i][g][e] ? diff_s1[g][e] : s1_clip;
+        value = has_rd[s1_path_i][g][e] ? diff_s1[g][e] : s1_clip;
         if ((8 * g + e < int'(s1_total_i)) && (value > s1_dmax_part[g])) begin
           s1_dmax_part[g] = value;
         end
@@ -161,8 +217,8 @@ module kur_tse_update
   // Counter radius term from the state at the start of the step
   metric_t s3_count_radius;
 
-  assign s3_count_radius = hyp_valid_q[s3_path_i] ?
-      hyp_metric_q[s3_path_i] + TseMetricW'(s3_dmax_q) : MetricInf;
+  assign s3_count_radius = hyp_valid_rd[s3_path_i] ?
+      hyp_metric_rd[s3_path_i] + TseMetricW'(s3_dmax_q) : MetricInf;
 
   always_ff @(posedge clk_i) begin
     s4_count_radius_q <= s3_count_radius;
@@ -186,7 +242,7 @@ module kur_tse_update
 
   always_ff @(posedge clk_i) begin
     s4_sib_mod_q   <= mods_i[s3_ctx_i][s3_level_i];
-    s4_sib_order_q <= order_q[s3_path_i][s3_level_i];
+    s4_sib_order_q <= order_rd[s3_path_i][s3_level_i];
   end
 
   kur_tse_corner u_corner (
@@ -197,7 +253,7 @@ module kur_tse_update
       .pointers_i(sib_ptrs_i),
       .cost_i_i(sib_cost_i_i),
       .cost_q_i(sib_cost_q_i),
-      .parent_i(parent_q[s4_i.path][s4_i.level]),
+      .parent_i(parent_rd[s4_i.path][s4_i.level]),
       .found_o(sib_found),
       .metric_o(sib_metric),
       .row_o(sib_row),
@@ -245,8 +301,8 @@ module kur_tse_update
             + TseMetricW'(low_cost_q_i[cost_pos(low_mod_i, flip_q)]);
       end
     end
-    hyp_metric = hyp_metric_q[s4_i.path];
-    s4_new_hyp = !hyp_valid_q[s4_i.path] || (s4_near_metric < hyp_metric);
+    hyp_metric = hyp_metric_rd[s4_i.path];
+    s4_new_hyp = !hyp_valid_rd[s4_i.path] || (s4_near_metric < hyp_metric);
     s4_delta = sat_diff(hyp_metric, s4_near_metric, step_clip);
     s4_near_diff = sat_diff(s4_near_metric, hyp_metric, step_clip);
     for (int b = 0; b < 8; b++) begin
@@ -254,7 +310,7 @@ module kur_tse_update
           sat_diff(s4_leaf_metric[b], s4_new_hyp ? s4_near_metric : hyp_metric, step_clip);
     end
     for (int t = 0; t < MaxTuple; t++) begin
-      s4_above[t] = (t < int'(tuple_count_q[s4_i.path])) && (tuple_q[s4_i.path][t] > s4_near_metric);
+      s4_above[t] = (t < int'(tuple_count_rd[s4_i.path])) && (tuple_rd[s4_i.path][t] > s4_near_metric);
     end
   end
 
@@ -310,7 +366,7 @@ module kur_tse_update
     s5_above_q <= s4_above;
     s5_low_order_q <= low_order_i;
     s5_clip_near_q <= s4_near_metric + TseMetricW'(step_clip);
-    s5_clip_hyp_q <= hyp_metric_q[s4_i.path] + TseMetricW'(step_clip);
+    s5_clip_hyp_q <= hyp_metric_rd[s4_i.path] + TseMetricW'(step_clip);
     s5_count_radius_q <= s4_count_radius_q;
     s5_upper_bits_q <= s4_upper_bits;
   end
@@ -355,9 +411,9 @@ module kur_tse_update
       .delta_i(s5_delta_q),
       .nearest_diff_i(s5_near_diff_q),
       .leaf_diff_i(s5_leaf_diff_q),
-      .hyp_valid_i(hyp_valid_q[s5_q.path]),
-      .hyp_i(hyp_q[s5_q.path]),
-      .has_i(has_q[s5_q.path]),
+      .hyp_valid_i(hyp_valid_rd[s5_q.path]),
+      .hyp_i(hyp_rd[s5_q.path]),
+      .has_i(has_rd[s5_q.path]),
       .diff_i(diff_s5),
       .hyp_o(s5_hyp),
       .has_o(s5_has),
@@ -371,17 +427,17 @@ module kur_tse_update
 
   always_comb begin
     logic inserted;
-    s5_full  = (tuple_count_q[s5_q.path] == tuple_size_i);
+    s5_full  = (tuple_count_rd[s5_q.path] == tuple_size_i);
     inserted = !s5_full || s5_above_q[PamIdxW'(tuple_size_i-1'b1)];
     for (int t = 0; t < MaxTuple; t++) begin
-      s5_tuple[t] = tuple_q[s5_q.path][t];
+      s5_tuple[t] = tuple_rd[s5_q.path][t];
       if (inserted && s5_above_q[t]) begin
-        s5_tuple[t] = (t == 0 || !s5_above_q[t-1]) ? s5_near_metric_q : tuple_q[s5_q.path][t-1];
-      end else if (inserted && (t == int'(tuple_count_q[s5_q.path]))) begin
-        s5_tuple[t] = (t == 0 || !s5_above_q[t-1]) ? s5_near_metric_q : tuple_q[s5_q.path][t-1];
+        s5_tuple[t] = (t == 0 || !s5_above_q[t-1]) ? s5_near_metric_q : tuple_rd[s5_q.path][t-1];
+      end else if (inserted && (t == int'(tuple_count_rd[s5_q.path]))) begin
+        s5_tuple[t] = (t == 0 || !s5_above_q[t-1]) ? s5_near_metric_q : tuple_rd[s5_q.path][t-1];
       end
     end
-    s5_tuple_count = s5_full ? tuple_count_q[s5_q.path] : tuple_count_q[s5_q.path] + 1'b1;
+    s5_tuple_count = s5_full ? tuple_count_rd[s5_q.path] : tuple_count_rd[s5_q.path] + 1'b1;
   end
 
   // New radius
@@ -400,10 +456,10 @@ module kur_tse_update
       count = s5_tuple_count;
       tuple_radius = (count == tuple_size_i) ? s5_tuple[PamIdxW'(tuple_size_i-1'b1)] : MetricInf;
     end else begin
-      hyp_valid = hyp_valid_q[s5_q.path];
+      hyp_valid = hyp_valid_rd[s5_q.path];
       clip_radius = s5_clip_hyp_q;
-      count = tuple_count_q[s5_q.path];
-      tuple_radius = (count == tuple_size_i) ? tuple_q[s5_q.path][PamIdxW'(tuple_size_i - 1'b1)] : MetricInf;
+      count = tuple_count_rd[s5_q.path];
+      tuple_radius = (count == tuple_size_i) ? tuple_rd[s5_q.path][PamIdxW'(tuple_size_i - 1'b1)] : MetricInf;
     end
     if (!hyp_valid) begin
       clip_radius = MetricInf;
@@ -476,7 +532,7 @@ module kur_tse_update
 
   always_ff @(posedge clk_i) begin
     if (s5_leaf) begin
-      hyp_metric_q[s5_q.path] <= s5_new_hyp_q ? s5_near_metric_q : hyp_metric_q[s5_q.path];
+      hyp_metric_q[s5_q.path] <= s5_new_hyp_q ? s5_near_metric_q : hyp_metric_rd[s5_q.path];
       hyp_q[s5_q.path] <= s5_hyp;
       tuple_q[s5_q.path] <= s5_tuple;
     end
@@ -484,16 +540,16 @@ module kur_tse_update
 
   // Read ports
   for (genvar l = 0; l < MaxLayers; l++) begin : gen_turn
-    assign turn_level_valid_o[l] = level_valid_q[turn_i][l];
-    assign turn_next_metric_o[l] = next_metric_q[turn_i][l];
-    assign turn_next_symbol_o[l] = next_symbol_q[turn_i][l];
-    assign turn_next_row_o[l] = next_row_q[turn_i][l];
+    assign turn_level_valid_o[l] = level_valid_rd[turn_i][l];
+    assign turn_next_metric_o[l] = next_metric_rd[turn_i][l];
+    assign turn_next_symbol_o[l] = next_symbol_rd[turn_i][l];
+    assign turn_next_row_o[l] = next_row_rd[turn_i][l];
   end
 
-  assign turn_radius_o = radius_q[turn_i];
-  assign record_hyp_valid_o = hyp_valid_q[record_path_i];
-  assign record_hyp_o = hyp_q[record_path_i];
-  assign record_has_o = has_q[record_path_i];
+  assign turn_radius_o = radius_rd[turn_i];
+  assign record_hyp_valid_o = hyp_valid_rd[record_path_i];
+  assign record_hyp_o = hyp_rd[record_path_i];
+  assign record_has_o = has_rd[record_path_i];
   assign idle_o = !s5_q.valid;
 
 `ifndef SYNTHESIS
@@ -510,7 +566,7 @@ module kur_tse_update
 
   // Radius never grows within a vector
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   s5_q.valid && !s5_q.start |-> (s5_radius <= radius_q[s5_q.path]))
+                   s5_q.valid && !s5_q.start |-> (s5_radius <= radius_rd[s5_q.path]))
   else $error("kur_tse: radius grew");
 
   // Children come in order of metric, so nothing below the radius is passed over
@@ -523,7 +579,7 @@ module kur_tse_update
   else $error("kur_tse: first child better than its parent");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   turn_visit_i |-> (next_metric_q[turn_i][turn_level_i] >= parent_q[turn_i][turn_level_i]))
+                   turn_visit_i |-> (next_metric_rd[turn_i][turn_level_i] >= parent_rd[turn_i][turn_level_i]))
   else $error("kur_tse: selected child below its parent");
 `endif
 
