@@ -35,6 +35,7 @@ module kur_tse
 
   logic [LayerCountW-1:0] layers;
   logic [TupleCountW-1:0] tuple_size;
+  logic [NumContexts-1:0][BitW:0] ctx_bits_q;
 
   // Step launch
   path_t turn;
@@ -93,13 +94,20 @@ module kur_tse
 
   // Register the job constants to keep the port off the step's paths. They
   // hold for the whole job, which must be set a cycle before its first hand-off.
+  // The bits of a vector are counted per context slot from the same port, so
+  // that the count is ready with the layers. A slot's modulations settle three
+  // cycles after its broadcast beat, a cycle ahead of the earliest hand-off.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       layers <= '0;
       tuple_size <= '0;
+      ctx_bits_q <= '0;
     end else begin
       layers <= job_i.layers;
       tuple_size <= job_i.tuple;
+      for (int c = 0; c < NumContexts; c++) begin
+        ctx_bits_q[c] <= vector_bits(ctx_mods[c], job_i.layers);
+      end
     end
   end
 
@@ -129,7 +137,7 @@ module kur_tse
       .rst_ni(rst_ni),
       .layers_i(layers),
       .abort_i(abort_i),
-      .mods_i(ctx_mods),
+      .ctx_bits_i(ctx_bits_q),
       .start_valid_i(start_valid_i),
       .start_ready_o(start_ready_o),
       .start_i(start_i),

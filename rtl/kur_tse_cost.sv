@@ -21,6 +21,7 @@ module kur_tse_cost
   localparam int unsigned Half = 8;
 
   logic [SquareW-1:0] square;
+  logic signed [RW+1:0] diag3;
   logic signed [ResW+RW-1:0] linear;
   logic signed [ResW+RW+1:0] linear3;
 
@@ -32,10 +33,12 @@ module kur_tse_cost
   logic signed [SumW-1:0] base_terms[Half];
   logic signed [SumW-1:0] base_terms_q[Half];
 
-  // Form a^2, a * r_ll and 3 * a * r_ll
+  // Form a^2, a * r_ll and 3 * a * r_ll. Tripling the narrow diagonal ahead
+  // of its product is shorter than tripling the wide product.
   assign square  = SquareW'(unsigned'(SquareW'(a_i) * SquareW'(a_i)));
+  assign diag3   = (RW + 2)'(level_i.diag) + ((RW + 2)'(level_i.diag) <<< 1);
   assign linear  = (ResW + RW)'(a_i) * (ResW + RW)'(level_i.diag);
-  assign linear3 = (ResW + RW + 2)'(linear) + ((ResW + RW + 2)'(linear) <<< 1);
+  assign linear3 = (ResW + RW + 2)'(a_i) * (ResW + RW + 2)'(diag3);
 
   // Add a^2, the offset and the quadratic term scaled by the odd squares
   // ahead of the second stage, which then sums three terms per cost

@@ -13,7 +13,7 @@ module kur_tse_step
     // verilator lint_on SYNCASYNCNET
     input logic [LayerCountW-1:0] layers_i,
     input logic abort_i,
-    input mod_e [NumContexts-1:0][MaxLayers-1:0] mods_i,
+    input logic [NumContexts-1:0][BitW:0] ctx_bits_i,
 
     input  logic   start_valid_i,
     output logic   start_ready_o,
@@ -99,6 +99,7 @@ module kur_tse_step
   logic s0_visit;
   logic [CtxW-1:0] s0_ctx;
   logic [LayerW-1:0] s0_low;
+  logic [BitW:0] s0_bits;
 
   logic hold_valid_q;
   path_t hold_path_q;
@@ -193,8 +194,9 @@ module kur_tse_step
   end
 
   // Launch the step, and read the context row of the lower level at once
-  assign s0_ctx = s0_start ? start_i.ctx : ctx_rd[turn_q];
-  assign s0_low = s0_start ? LayerW'(layers_i - 1'b1) : s0_level - 1'b1;
+  assign s0_ctx  = s0_start ? start_i.ctx : ctx_rd[turn_q];
+  assign s0_bits = s0_start ? ctx_bits_i[start_i.ctx] : ctx_bits_i[ctx_rd[turn_q]];
+  assign s0_low  = s0_start ? LayerW'(layers_i - 1'b1) : s0_level - 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -207,7 +209,7 @@ module kur_tse_step
       s1_q.level <= s0_level;
       s1_q.low <= s0_low;
       s1_q.leaf <= s0_start ? (layers_i == LayerCountW'(1)) : (s0_level == LayerW'(1));
-      s1_q.total <= vector_bits(mods_i[s0_ctx], layers_i);
+      s1_q.total <= s0_bits;
       s1_q.metric <= s0_start ? '0 : turn_next_metric_i[s0_level];
       s1_q.symbol <= turn_next_symbol_i[s0_level];
       s1_q.row <= turn_next_row_i[s0_level];

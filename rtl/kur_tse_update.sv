@@ -261,9 +261,24 @@ module kur_tse_update
       .index_q_o(sib_index_q)
   );
 
+  // Read the tuple of the step's path once, for stages 4 and 5. Nothing
+  // writes it in between: the path's own write-back comes in stage 5, and a
+  // start clears the path in stage 0.
+  logic s4_hyp_valid;
+  metric_t s4_tuple[MaxTuple];
+  logic [TupleCountW-1:0] s4_tuple_count;
+  logic s5_hyp_valid_q;
+  metric_t s5_tuple_q[MaxTuple];
+  logic [TupleCountW-1:0] s5_tuple_count_q;
+
+  assign s4_hyp_valid = hyp_valid_rd[s4_i.path];
+  assign s4_tuple = tuple_rd[s4_i.path];
+  assign s4_tuple_count = tuple_count_rd[s4_i.path];
+
   // Nearest child of the lower level, and for the leaf level every counter leaf
   metric_t s4_near_metric;
   metric_t s4_leaf_metric[8];
+  metric_t s4_leaf_rise[8];
   logic s4_new_hyp;
   logic [DiffW-1:0] s4_delta;
   logic [DiffW-1:0] s4_near_diff;
@@ -288,6 +303,7 @@ module kur_tse_update
     bits = pam_bits(low_mod_i);
     for (int b = 0; b < 8; b++) begin
       s4_leaf_metric[b] = MetricInf;
+      s4_leaf_rise[b]   = MetricInf;
     end
     for (int b = 0; b < 4; b++) begin
       pam_idx_t flip_i;
@@ -299,18 +315,26 @@ module kur_tse_update
             TseMetricW'(near_q);
         s4_leaf_metric[bits+b] = s4_i.metric + TseMetricW'(near_i)
             + TseMetricW'(low_cost_q_i[cost_pos(low_mod_i, flip_q)]);
+        s4_leaf_rise[b] = TseMetricW'(low_cost_i_i[cost_pos(low_mod_i, flip_i)]) -
+            TseMetricW'(near_i);
+        s4_leaf_rise[bits+b] = TseMetricW'(low_cost_q_i[cost_pos(low_mod_i, flip_q)]) -
+            TseMetricW'(near_q);
       end
     end
     hyp_metric = hyp_metric_rd[s4_i.path];
-    s4_new_hyp = !hyp_valid_rd[s4_i.path] || (s4_near_metric < hyp_metric);
+    s4_new_hyp = !s4_hyp_valid || (s4_near_metric < hyp_metric);
     s4_delta = sat_diff(hyp_metric, s4_near_metric, step_clip);
     s4_near_diff = sat_diff(s4_near_metric, hyp_metric, step_clip);
+
+    // A leaf's distance to the nearest leaf is its rise in cost in the one
+    // dimension where it differs. Both distances are formed ahead of the new
+    // hypothesis decision, which then only selects.
     for (int b = 0; b < 8; b++) begin
-      s4_leaf_diff[b] =
-          sat_diff(s4_leaf_metric[b], s4_new_hyp ? s4_near_metric : hyp_metric, step_clip);
+      s4_leaf_diff[b] = s4_new_hyp ? sat_diff(s4_leaf_rise[b], '0, step_clip) :
+          sat_diff(s4_leaf_metric[b], hyp_metric, step_clip);
     end
     for (int t = 0; t < MaxTuple; t++) begin
-      s4_above[t] = (t < int'(tuple_count_rd[s4_i.path])) && (tuple_rd[s4_i.path][t] > s4_near_metric);
+      s4_above[t] = (t < int'(s4_tuple_count)) && (s4_tuple[t] > s4_near_metric);
     end
   end
 
@@ -369,6 +393,9 @@ module kur_tse_update
     s5_clip_hyp_q <= hyp_metric_rd[s4_i.path] + TseMetricW'(step_clip);
     s5_count_radius_q <= s4_count_radius_q;
     s5_upper_bits_q <= s4_upper_bits;
+    s5_hyp_valid_q <= s4_hyp_valid;
+    s5_tuple_q <= s4_tuple;
+    s5_tuple_count_q <= s4_tuple_count;
   end
 
   // ---------------------------------------------------------------------------
@@ -411,7 +438,7 @@ module kur_tse_update
       .delta_i(s5_delta_q),
       .nearest_diff_i(s5_near_diff_q),
       .leaf_diff_i(s5_leaf_diff_q),
-      .hyp_valid_i(hyp_valid_rd[s5_q.path]),
+      .hyp_valid_i(s5_hyp_valid_q),
       .hyp_i(hyp_rd[s5_q.path]),
       .has_i(has_rd[s5_q.path]),
       .diff_i(diff_s5),
@@ -427,17 +454,17 @@ module kur_tse_update
 
   always_comb begin
     logic inserted;
-    s5_full  = (tuple_count_rd[s5_q.path] == tuple_size_i);
+    s5_full  = (s5_tuple_count_q == tuple_size_i);
     inserted = !s5_full || s5_above_q[PamIdxW'(tuple_size_i-1'b1)];
     for (int t = 0; t < MaxTuple; t++) begin
-      s5_tuple[t] = tuple_rd[s5_q.path][t];
+      s5_tuple[t] = s5_tuple_q[t];
       if (inserted && s5_above_q[t]) begin
-        s5_tuple[t] = (t == 0 || !s5_above_q[t-1]) ? s5_near_metric_q : tuple_rd[s5_q.path][t-1];
-      end else if (inserted && (t == int'(tuple_count_rd[s5_q.path]))) begin
-        s5_tuple[t] = (t == 0 || !s5_above_q[t-1]) ? s5_near_metric_q : tuple_rd[s5_q.path][t-1];
+        s5_tuple[t] = (t == 0 || !s5_above_q[t-1]) ? s5_near_metric_q : s5_tuple_q[t-1];
+      end else if (inserted && (t == int'(s5_tuple_count_q))) begin
+        s5_tuple[t] = (t == 0 || !s5_above_q[t-1]) ? s5_near_metric_q : s5_tuple_q[t-1];
       end
     end
-    s5_tuple_count = s5_full ? tuple_count_rd[s5_q.path] : tuple_count_rd[s5_q.path] + 1'b1;
+    s5_tuple_count = s5_full ? s5_tuple_count_q : s5_tuple_count_q + 1'b1;
   end
 
   // New radius
@@ -456,10 +483,10 @@ module kur_tse_update
       count = s5_tuple_count;
       tuple_radius = (count == tuple_size_i) ? s5_tuple[PamIdxW'(tuple_size_i-1'b1)] : MetricInf;
     end else begin
-      hyp_valid = hyp_valid_rd[s5_q.path];
+      hyp_valid = s5_hyp_valid_q;
       clip_radius = s5_clip_hyp_q;
-      count = tuple_count_rd[s5_q.path];
-      tuple_radius = (count == tuple_size_i) ? tuple_rd[s5_q.path][PamIdxW'(tuple_size_i - 1'b1)] : MetricInf;
+      count = s5_tuple_count_q;
+      tuple_radius = (count == tuple_size_i) ? s5_tuple_q[PamIdxW'(tuple_size_i-1'b1)] : MetricInf;
     end
     if (!hyp_valid) begin
       clip_radius = MetricInf;
