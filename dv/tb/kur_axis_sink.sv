@@ -60,6 +60,19 @@ module kur_axis_sink
   int unsigned resets_in_traffic = 0;
   bit running = 0;
 
+  // Accepted beats go to +egress_log=FILE, in the format of egress.txt
+  int log_handle = 0;
+
+  initial begin
+    string log_path;
+    if ($value$plusargs("egress_log=%s", log_path)) begin
+      log_handle = $fopen(log_path, "w");
+      if (log_handle == 0) check_failed("sink", $sformatf("cannot write %s", log_path));
+    end
+  end
+
+  final if (log_handle != 0) $fclose(log_handle);
+
   function automatic void configure(longint unsigned seed, int unsigned percent);
     random_state  = seed_state(seed, 3);
     stall_percent = percent > 100 ? 100 : percent;
@@ -310,6 +323,7 @@ module kur_axis_sink
     if (!rst_ni) begin
       // Drop the expected rest of the interrupted frame when a reset mark says so
       if (running) begin
+        if (log_handle != 0) $fdisplay(log_handle, "reset");
         if (!segment_complete()) resets_in_traffic++;
         skip_to_reset_mark();
       end
@@ -324,6 +338,9 @@ module kur_axis_sink
         if (axis_req_i.tlast) frames++;
         if (axis_req_i.tuser) error_beats++;
         if (axis_req_i.tkeep != '1) partial_keeps++;
+        if (log_handle != 0)
+          $fdisplay(log_handle, "%h %h %h %h", axis_req_i.tuser, axis_req_i.tlast, axis_req_i.tkeep,
+                    axis_req_i.tdata);
         compare(axis_req_i);
       end else if (axis_req_i.tvalid) begin
         stalls++;
