@@ -80,6 +80,9 @@ plusargs and its own random-state option, and its commands are in
    * - ``+apb_no_wait_after=N``
      - APB wait states fail from the Nth cycle after reset (default 4, 0
        allows them; the stand-in block runs with 0)
+   * - ``+egress_log=FILE``
+     - writes every accepted egress beat to FILE in the format of
+       ``egress.txt``, with a ``reset`` line at each reset
 
 The run prints the case's notes, each script command as it starts, and a
 line every 1,000 egress beats. The last line is ``N passed, N failed``,
@@ -363,6 +366,10 @@ contain and where each item is checked.
      - 16,384 vectors at 8 layers, budget 48 (limit 4.4) and 4 layers,
        budget 24 (limit 2.2); downlink at 8 layers (limit 4.4)
      - ``rate_check``
+   * - detection accuracy
+     - T = 16 with no cap, 10,000 vectors at each of five points (see
+       `Accuracy runs`_)
+     - ``dv/model/accuracy.py``
    * - random initial state
      - any case, started from random state
      - all of the above

@@ -2,6 +2,7 @@
 # Case folder generator
 
 import argparse
+import multiprocessing
 import os
 import sys
 import time
@@ -642,27 +643,44 @@ def generate(path, out_root):
     return folder
 
 
+def generate_or_error(task):
+    path, out = task
+    try:
+        generate(path, out)
+    except (CaseError, ValueError, KeyError) as error:
+        return f"{path}: {error}"
+    return None
+
+
 def main():
     parser = argparse.ArgumentParser(description="Write case folders from case definitions")
     parser.add_argument("definitions", nargs="*", help="case definition files (default: every file in dv/tests/cases)")
     parser.add_argument("--out", default=DEFAULT_OUT)
     parser.add_argument("--skip-long", action="store_true", help="leave out definitions marked long")
+    parser.add_argument("--jobs", type=int, default=1, help="definitions written side by side")
     args = parser.parse_args()
     paths = args.definitions or sorted(
         os.path.join(DEFAULT_CASES, f) for f in os.listdir(DEFAULT_CASES) if f.endswith((".yaml", ".yml"))
     )
     failed = 0
     skipped = 0
+    chosen = []
     for path in paths:
         if args.skip_long and load_definition(path).get("long"):
             print(f"{os.path.basename(path)}: long, left out")
             skipped += 1
             continue
-        try:
-            generate(path, args.out)
-        except (CaseError, ValueError, KeyError) as error:
+        chosen.append(path)
+    tasks = [(path, args.out) for path in chosen]
+    if args.jobs > 1:
+        with multiprocessing.Pool(args.jobs) as pool:
+            errors = list(pool.imap_unordered(generate_or_error, tasks, chunksize=1))
+    else:
+        errors = [generate_or_error(task) for task in tasks]
+    for error in errors:
+        if error:
             failed += 1
-            print(f"ERROR {path}: {error}", flush=True)
+            print(f"ERROR {error}", flush=True)
     print(f"{len(paths) - failed - skipped} cases written, {failed} failed, {skipped} long ones left out")
     return 1 if failed else 0
 
