@@ -643,7 +643,12 @@ def check(folder, log, sim_seconds, self_checks):
                 if not np.array_equal(fixed_hard[v], float_hard[v]):
                     cause, gap, shifts = classify(desc, h, y[v], context, engine_ctx, z_fixed[v], leaf[v],
                                                   indices[v])
-                    mismatches.append((job, vector, equal, cause, gap, shifts, int(ties[v])))
+                    differing = np.flatnonzero(fixed_hard[v] != float_hard[v])
+                    symbols = {"float ML": indices[v].tolist(),
+                               "hypothesis": [leaf[v][engine_ctx.layers.index(l)].tolist() for l in range(desc.layers)],
+                               "bits": differing.tolist(), "egress LLRs": rtl[v][differing].tolist(), "channel": c,
+                               "float gap in LLR LSB": round(gap * 2.0 ** (2 * context.block_exp - 16) / n0 * scale, 4)}
+                    mismatches.append((job, vector, equal, cause, gap, shifts, int(ties[v]), symbols))
         print(f"check: job {job + 1} of {jobs}, {total_vectors} vectors", flush=True)
 
     if beat_cursor != len(beats):
@@ -667,11 +672,11 @@ def check(folder, log, sim_seconds, self_checks):
            f"{100 * within:.3f}% of {errors.size} LLRs (need {100 * LLR_FRACTION:g}%), largest error "
            f"{errors.max() if errors.size else 0:.2f} LSB, mean {errors.mean() if errors.size else 0:.3f} LSB, "
            f"{100 * float(np.mean(np.concatenate(inside_clip))) if inside_clip else 0:.1f}% of float LLRs inside the clip")
-    report("hard decisions equal to floating-point ML", hard >= HARD_FRACTION,
-           f"{hard_equal} of {total_vectors} vectors ({100 * hard:.3f}%, need {100 * HARD_FRACTION:g}%) on every bit with "
-           f"a non-zero LLR; {zero_vectors} vectors carry a zero LLR, whose sign the egress does not give; the "
-           f"fixed-point exhaustive ML hypothesis on every bit matches float ML on {model_hard_equal} "
-           f"({100 * model_hard_equal / max(total_vectors, 1):.3f}%)")
+    hypothesis = model_hard_equal / total_vectors if total_vectors else 0.0
+    report("hard decisions equal to floating-point ML", hard >= HARD_FRACTION and hypothesis >= HARD_FRACTION,
+           f"hypothesis on every bit {model_hard_equal} of {total_vectors} vectors ({100 * hypothesis:.3f}%, need "
+           f"{100 * HARD_FRACTION:g}%); egress signs on every bit with a non-zero LLR {hard_equal} "
+           f"({100 * hard:.3f}%); {zero_vectors} vectors carry a zero LLR, whose sign the egress does not give")
     report("hard decisions equal to fixed-point exhaustive ML", not invariant_hard and total_vectors > 0,
            f"{total_vectors - len(invariant_hard)} of {total_vectors} vectors"
            + (f"; differing: {invariant_hard[:10]}" if invariant_hard else ""))
@@ -681,13 +686,14 @@ def check(folder, log, sim_seconds, self_checks):
 
     # Vectors whose fixed-point ML differs from floating-point ML
     causes = {}
-    for job, vector, equal, cause, gap, shifts, ties in mismatches:
+    for job, vector, equal, cause, gap, shifts, ties, symbols in mismatches:
         causes[cause] = causes.get(cause, 0) + 1
         detail = ", ".join(f"{name} {value:+.1f}" for name, value in shifts.items())
         print(f"mismatch: job {job} vector {vector}: {cause}, float metric gap {gap:.2f} metric LSB"
               + (f", minimal leaves {ties}" if ties > 1 else "")
               + ("" if equal else ", seen on the egress")
               + (f"; shifts of the metric gap in LSB: {detail}" if detail else ""))
+        print("  " + "; ".join(f"{name} {value}" for name, value in symbols.items()))
     print("mismatch causes: " + (", ".join(f"{name} {count}" for name, count in sorted(causes.items())) or "none"))
     print(f"time: simulation {sim_seconds:.0f} s, check {check_seconds:.0f} s, "
           f"{total_vectors} vectors, {total_nodes / max(total_vectors, 1):.1f} nodes a vector")
