@@ -491,6 +491,105 @@ reorder slot, from hand-off to release, which :doc:`design_review` asks the
 uplink rate runs to report against 0.8 x 128 vector periods (450 cycles at 8
 layers and 225 at 4 layers).
 
+Accuracy runs
+-------------
+
+The requirements' accuracy figures apply to T = 16 with no cap: at least 99
+percent of LLRs within 2 LSB of exhaustive floating-point max-log LLRs
+under the same scale and clip, and hard decisions equal to floating-point ML
+on at least 99.9 percent of vectors. Five cases measure them on the block's
+egress. Each is an ordinary case, so the testbench compares every egress
+beat, completion record and counter with the model while it runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Case
+     - Layers and SNR
+     - Jobs
+   * - ``accuracy_16qam_3db``
+     - 4 layers of 16-QAM, 3 dB
+     - 50 of 200 vectors
+   * - ``accuracy_16qam_8db``
+     - 4 layers of 16-QAM, 8 dB
+     - 10 of 1,000 vectors
+   * - ``accuracy_64qam_8db``
+     - 3 layers of 64-QAM, 8 dB
+     - 40 of 250 vectors
+   * - ``accuracy_64qam_14db``
+     - 3 layers of 64-QAM, 14 dB
+     - 5 of 2,000 vectors
+   * - ``accuracy_mixed_20db``
+     - QPSK, 256-QAM, QPSK and 256-QAM, 20 dB
+     - 5 of 2,000 vectors
+
+Every case has 10,000 vectors on 8 antennas, a new random complex Gaussian
+channel every 8 vectors, N0 = 400, rho = N0 as in uplink operation, an LLR
+scale of 8 per nat and a clip of 127 (about 16 nats), T = 16, a base budget
+of 65535 and no credit. The SNR is the mean received energy of one layer at
+one antenna over N0. At the lower SNR of each modulation most float LLRs lie
+inside the clip.
+
+``dv/model/accuracy.py`` runs a case with ``+egress_log`` and then checks
+the beats that the testbench accepted. It reads the descriptors and channel
+matrices from ``memory.txt`` and the received samples from ``ingress.txt``,
+and compares:
+
+- every egress LLR with the floating-point max-log LLR of the metric
+  ``||y - H D x||^2``, scaled to LLR LSBs and clipped but not rounded. The
+  reference is the script's own: a QR decomposition of ``H D``, every
+  symbol combination of all layers but one, and the remaining layer solved
+  per dimension. The regularization does not enter it, because the
+  engine's correction removes it from the metric;
+- the hard decisions with floating-point ML. The egress gives the
+  hypothesis bit as the sign of every non-zero LLR, and the model's
+  fixed-point exhaustive ML gives it on every bit. Both must reach 99.9
+  percent of vectors;
+- every vector with the fixed-point exhaustive search over the model's
+  context and ``z``: the egress signs must equal its hypothesis, and the
+  LLR bytes must equal its clipped max-log bytes (the invariants of
+  :doc:`detection`);
+- the nodes field of each completion record, which must be below 65535.
+  A vector that reached its cap would have used 65535 nodes, so no vector
+  of the job did. The testbench compares the records with the model in
+  the same run.
+
+Before it counts, the script compares its two exhaustive searches with the
+model's own (``search.exhaustive_record`` and ``floatref``) on the first
+three channels. It fails when the simulation fails, when a figure is
+missed, or when the stimulus, the egress log or the records do not read
+back as expected, and it ends with ``N passed, N failed``. Run a case
+after ``make tb cases``:
+
+.. code-block:: sh
+
+   python3 dv/model/accuracy.py build/cases/accuracy_64qam_8db
+
+``make test`` runs all five as ``top_accuracy_*``. Add ``--no-sim`` to check
+the egress log of an earlier run again, which counts the simulation as not
+run.
+
+Differences from floating-point ML
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For every vector whose fixed-point hypothesis differs from floating-point
+ML, the script prints both symbol vectors, the differing bits with their
+egress LLRs and a cause. The difference is a tie when the floating-point
+metrics of the two hypotheses are within one LSB of the fixed-point metric
+(``2^(2e - 16)`` squared sample LSBs at block exponent e). Otherwise it is
+a precision loss. The script then evaluates the metric gap between the
+two hypotheses with exact floating-point R, ``z`` and regularization
+weights in the model's units, and again with one of the model's values in
+place of the exact one: R (with ``z`` solved from it), ``1/r_ii`` (its
+relative error), the rest of the error in ``z``, the regularization
+correction, and the rounding of each cost. The value that moves the gap
+furthest towards the fixed-point choice is the cause. A vector whose
+channel saturates R, ``z`` or the Gram matrix is put down to the block
+exponent instead.
+
+RESULTS_PLACEHOLDER
+
 Coverage
 --------
 
