@@ -588,7 +588,77 @@ furthest towards the fixed-point choice is the cause. A vector whose
 channel saturates R, ``z`` or the Gram matrix is put down to the block
 exponent instead.
 
-RESULTS_PLACEHOLDER
+Accuracy results
+~~~~~~~~~~~~~~~~
+
+Measured with ``make test`` (tests ``top_accuracy_*``). Every run passed
+its testbench checks, so the egress was bit-exact with the model, and every
+job's node count stayed below 65535 (the largest was 37,669 at 16-QAM and
+3 dB).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 14 20 12 14
+
+   * - Case
+     - LLRs within 2 LSB (largest error)
+     - Float LLRs inside the clip
+     - Hard decisions equal to float ML
+     - Nodes a vector
+     - Cycles
+   * - ``accuracy_16qam_3db``
+     - 100.000% (0.51)
+     - 85.4%
+     - 9,999 (99.99%)
+     - 163.6
+     - 734,016
+   * - ``accuracy_16qam_8db``
+     - 100.000% (0.52)
+     - 35.2%
+     - 10,000 (100%)
+     - 18.0
+     - 156,324
+   * - ``accuracy_64qam_8db``
+     - 100.000% (0.53)
+     - 73.9%
+     - 9,998 (99.98%)
+     - 86.1
+     - 395,966
+   * - ``accuracy_64qam_14db``
+     - 100.000% (0.60)
+     - 28.5%
+     - 9,999 (99.99%)
+     - 10.1
+     - 113,808
+   * - ``accuracy_mixed_20db``
+     - 99.826% (5.28)
+     - 17.2%
+     - 9,997 (99.97%)
+     - 5.0
+     - 129,942
+
+The hard decisions in the table are the fixed-point hypotheses. The egress
+agrees with them on every vector: its LLR bytes equal the fixed-point
+exhaustive clipped max-log, and the sign of every non-zero LLR equals
+floating-point ML on all 50,000 vectors. In each of the seven vectors that
+differ, the differing bits leave the egress as LLR 0.
+
+None of the seven is a tie. The four at 16-QAM and 64-QAM are precision
+losses in R. The floating-point metrics of the two hypotheses differ by 6
+to 82 LSB of the fixed-point metric, which is below 0.01 LSB of the LLR,
+and the model's R in place of the exact one moves the gap by 21 to 263 LSB
+the other way. The three at mixed QPSK and 256-QAM are losses in the
+regularization correction. There the floating-point gap is 0.13 to 0.25 LSB
+of the LLR, and the correction alone moves the fixed-point gap by 12 to 18
+LSB of the metric. This is the precision of the regularization weight of a
+256-QAM layer, which also gives that case its largest LLR error (5.28 LSB).
+No difference was traced to ``z``, ``1/r_ii``, the block exponent or the
+rounding of the costs.
+
+The simulation takes most of the run time. At 16-QAM and 3 dB the block
+needs about 73 cycles a vector, where the engines' node rate alone would
+give 13.6. No rate is specified for searches without a cap, and the
+difference was not analyzed.
 
 Coverage
 --------
