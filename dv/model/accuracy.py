@@ -4,6 +4,7 @@
 import argparse
 import os
 import re
+import resource
 import struct
 import subprocess
 import sys
@@ -495,12 +496,13 @@ def run_simulation(tb, folder, log):
         print(line, end="", flush=True)
     code = process.wait()
     seconds = time.monotonic() - started
+    cpu = resource.getrusage(resource.RUSAGE_CHILDREN).ru_utime
     passed = code == 0 and tally is not None and tally[1] == 0 and tally[0] > 0
     report("testbench run", passed,
            f"exit code {code}, testbench tally {tally[0] if tally else '-'} passed, "
            f"{tally[1] if tally else '-'} failed (egress, records and counters bit-exact against the model), "
            f"{seconds:.0f} s")
-    return passed, seconds
+    return passed, (seconds, cpu)
 
 
 def self_check(desc, h, y, context, engine_ctx, z_fixed, ml, leaf, minima, indices, float_minima):
@@ -524,6 +526,7 @@ def self_check(desc, h, y, context, engine_ctx, z_fixed, ml, leaf, minima, indic
 
 def check(folder, log, sim_seconds, self_checks):
     started = time.monotonic()
+    started_cpu = time.process_time()
     memory = read_memory(folder)
     expected = read_expected_memory(folder)
     desc_base, cpl_base, jobs = read_rings(folder)
@@ -654,6 +657,7 @@ def check(folder, log, sim_seconds, self_checks):
     if beat_cursor != len(beats):
         structure.append(f"{len(beats) - beat_cursor} egress beats past the last job")
     check_seconds = time.monotonic() - started
+    check_cpu = time.process_time() - started_cpu
 
     # Figures
     errors = np.concatenate(llr_errors) if llr_errors else np.zeros(0)
@@ -695,7 +699,8 @@ def check(folder, log, sim_seconds, self_checks):
               + (f"; shifts of the metric gap in LSB: {detail}" if detail else ""))
         print("  " + "; ".join(f"{name} {value}" for name, value in symbols.items()))
     print("mismatch causes: " + (", ".join(f"{name} {count}" for name, count in sorted(causes.items())) or "none"))
-    print(f"time: simulation {sim_seconds:.0f} s, check {check_seconds:.0f} s, "
+    print(f"time: simulation {sim_seconds[0]:.0f} s ({sim_seconds[1]:.0f} s of processor time), check "
+          f"{check_seconds:.0f} s ({check_cpu:.0f} s), "
           f"{total_vectors} vectors, {total_nodes / max(total_vectors, 1):.1f} nodes a vector")
 
 
@@ -710,7 +715,7 @@ def main():
     args = parser.parse_args()
     log = args.log or os.path.join(args.case, "egress_seen.txt")
 
-    sim_seconds = 0.0
+    sim_seconds = (0.0, 0.0)
     if args.no_sim:
         print(f"simulation left out, checking {log}")
         report("testbench run", False, "not run in this invocation (--no-sim), so the egress is not known bit-exact")
