@@ -591,14 +591,16 @@ exponent instead.
 Accuracy results
 ~~~~~~~~~~~~~~~~
 
-Measured with ``make test`` (tests ``top_accuracy_*``). Every run passed
+Measured with the ``top_accuracy_*`` tests of ``make test``, run on their
+own with ``python3 dv/run_tests.py --list dv/tests/regression.list --only
+top_accuracy --jobs 3`` after ``make tb cases``. Every run passed
 its testbench checks, so the egress was bit-exact with the model, and every
 job's node count stayed below 65535 (the largest was 37,669 at 16-QAM and
 3 dB).
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 14 20 12 14
+   :widths: 18 18 12 18 10 12 12
 
    * - Case
      - LLRs within 2 LSB (largest error)
@@ -606,36 +608,42 @@ job's node count stayed below 65535 (the largest was 37,669 at 16-QAM and
      - Hard decisions equal to float ML
      - Nodes a vector
      - Cycles
+     - Processor time
    * - ``accuracy_16qam_3db``
      - 100.000% (0.51)
      - 85.4%
      - 9,999 (99.99%)
      - 163.6
      - 734,016
+     - 190 s
    * - ``accuracy_16qam_8db``
      - 100.000% (0.52)
      - 35.2%
      - 10,000 (100%)
      - 18.0
      - 156,324
+     - 58 s
    * - ``accuracy_64qam_8db``
      - 100.000% (0.53)
      - 73.9%
      - 9,998 (99.98%)
      - 86.1
      - 395,966
+     - 124 s
    * - ``accuracy_64qam_14db``
      - 100.000% (0.60)
      - 28.5%
      - 9,999 (99.99%)
      - 10.1
      - 113,808
+     - 67 s
    * - ``accuracy_mixed_20db``
      - 99.826% (5.28)
      - 17.2%
      - 9,997 (99.97%)
      - 5.0
      - 129,942
+     - 114 s
 
 The hard decisions in the table are the fixed-point hypotheses. The egress
 agrees with them on every vector: its LLR bytes equal the fixed-point
@@ -654,6 +662,12 @@ LSB of the metric. This is the precision of the regularization weight of a
 256-QAM layer, which also gives that case its largest LLR error (5.28 LSB).
 No difference was traced to ``z``, ``1/r_ii``, the block exponent or the
 rounding of the costs.
+
+Processor time is that of the simulation and the check together. On a
+machine loaded by other work, the five runs took 340 to 984 s each on three
+jobs. The case folders are written by ``make cases``, which took 344 s for
+``accuracy_16qam_3db`` and 49 to 240 s for each of the others on the same
+machine, because the model searches every vector.
 
 The simulation takes most of the run time. At 16-QAM and 3 dB the block
 needs about 73 cycles a vector, where the engines' node rate alone would
