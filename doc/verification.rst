@@ -658,9 +658,9 @@ and the model's R in place of the exact one moves the gap by 21 to 263 LSB
 the other way. The three at mixed QPSK and 256-QAM are losses in the
 regularization correction. There the floating-point gap is 0.13 to 0.25 LSB
 of the LLR, and the correction alone moves the fixed-point gap by 12 to 18
-LSB of the metric. This is the precision of the regularization weight of a
-256-QAM layer, which also gives that case its largest LLR error (5.28 LSB).
-No difference was traced to ``z``, ``1/r_ii``, the block exponent or the
+LSB of the metric, which points at the precision of the regularization
+weight of a 256-QAM layer. The same case has the largest LLR error (5.28
+LSB), which the script does not trace to a cause. No difference was traced to ``z``, ``1/r_ii``, the block exponent or the
 rounding of the costs.
 
 Processor time is that of the simulation and the check together. On a
@@ -669,7 +669,7 @@ jobs. The case folders are written by ``make cases``, which took 344 s for
 ``accuracy_16qam_3db`` and 49 to 240 s for each of the others on the same
 machine, because the model searches every vector.
 
-The simulation takes most of the run time. At 16-QAM and 3 dB the block
+At 16-QAM and 3 dB the simulation takes most of the time, and the block
 needs about 73 cycles a vector, where the engines' node rate alone would
 give 13.6. No rate is specified for searches without a cap, and the
 difference was not analyzed.
