@@ -665,9 +665,10 @@ rounding of the costs.
 
 Processor time is that of the simulation and the check together. On a
 machine loaded by other work, the five runs took 340 to 984 s each on three
-jobs. The case folders are written by ``make cases``, which took 344 s for
-``accuracy_16qam_3db`` and 49 to 240 s for each of the others on the same
-machine, because the model searches every vector.
+jobs. The case folders are written by ``make cases``, where the model
+searches every vector: ``accuracy_16qam_3db`` takes 60 s of processor time
+and ``accuracy_64qam_8db`` 37 s. ``gen_case.py --jobs N`` writes case
+folders side by side.
 
 At 16-QAM and 3 dB the simulation takes most of the time, and the block
 needs about 73 cycles a vector, where the engines' node rate alone would
