@@ -80,6 +80,9 @@ plusargs and its own random-state option, and its commands are in
    * - ``+apb_no_wait_after=N``
      - APB wait states fail from the Nth cycle after reset (default 4, 0
        allows them; the stand-in block runs with 0)
+   * - ``+egress_log=FILE``
+     - writes every accepted egress beat to FILE in the format of
+       ``egress.txt``, with a ``reset`` line at each reset
 
 The run prints the case's notes, each script command as it starts, and a
 line every 1,000 egress beats. The last line is ``N passed, N failed``,
@@ -363,6 +366,10 @@ contain and where each item is checked.
      - 16,384 vectors at 8 layers, budget 48 (limit 4.4) and 4 layers,
        budget 24 (limit 2.2); downlink at 8 layers (limit 4.4)
      - ``rate_check``
+   * - detection accuracy
+     - T = 16 with no cap, 10,000 vectors at each of five points (see
+       `Accuracy runs`_)
+     - ``dv/model/accuracy.py``
    * - random initial state
      - any case, started from random state
      - all of the above
@@ -483,6 +490,190 @@ The testbench does not yet report the longest time a vector holds its
 reorder slot, from hand-off to release, which :doc:`design_review` asks the
 uplink rate runs to report against 0.8 x 128 vector periods (450 cycles at 8
 layers and 225 at 4 layers).
+
+Accuracy runs
+-------------
+
+The requirements' accuracy figures apply to T = 16 with no cap: at least 99
+percent of LLRs within 2 LSB of exhaustive floating-point max-log LLRs
+under the same scale and clip, and hard decisions equal to floating-point ML
+on at least 99.9 percent of vectors. Five cases measure them on the block's
+egress. Each is an ordinary case, so the testbench compares every egress
+beat, completion record and counter with the model while it runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Case
+     - Layers and SNR
+     - Jobs
+   * - ``accuracy_16qam_3db``
+     - 4 layers of 16-QAM, 3 dB
+     - 50 of 200 vectors
+   * - ``accuracy_16qam_8db``
+     - 4 layers of 16-QAM, 8 dB
+     - 10 of 1,000 vectors
+   * - ``accuracy_64qam_8db``
+     - 3 layers of 64-QAM, 8 dB
+     - 40 of 250 vectors
+   * - ``accuracy_64qam_14db``
+     - 3 layers of 64-QAM, 14 dB
+     - 5 of 2,000 vectors
+   * - ``accuracy_mixed_20db``
+     - QPSK, 256-QAM, QPSK and 256-QAM, 20 dB
+     - 5 of 2,000 vectors
+
+Every case has 10,000 vectors on 8 antennas, a new random complex Gaussian
+channel every 8 vectors, N0 = 400, rho = N0 as in uplink operation, an LLR
+scale of 8 per nat and a clip of 127 (about 16 nats), T = 16, a base budget
+of 65535 and no credit. The SNR is the mean received energy of one layer at
+one antenna over N0. At the lower SNR of each modulation most float LLRs lie
+inside the clip.
+
+``dv/model/accuracy.py`` runs a case with ``+egress_log`` and then checks
+the beats that the testbench accepted. It reads the descriptors and channel
+matrices from ``memory.txt`` and the received samples from ``ingress.txt``,
+and compares:
+
+- every egress LLR with the floating-point max-log LLR of the metric
+  ``||y - H D x||^2``, scaled to LLR LSBs and clipped but not rounded. The
+  reference is the script's own: a QR decomposition of ``H D``, every
+  symbol combination of all layers but one, and the remaining layer solved
+  per dimension. The regularization does not enter it, because the
+  engine's correction removes it from the metric;
+- the hard decisions with floating-point ML. The egress gives the
+  hypothesis bit as the sign of every non-zero LLR, and the model's
+  fixed-point exhaustive ML gives it on every bit. Both must reach 99.9
+  percent of vectors;
+- every vector with the fixed-point exhaustive search over the model's
+  context and ``z``: the egress signs must equal its hypothesis, and the
+  LLR bytes must equal its clipped max-log bytes (the invariants of
+  :doc:`detection`);
+- the nodes field of each completion record, which must be below 65535.
+  A vector that reached its cap would have used 65535 nodes, so no vector
+  of the job did. The testbench compares the records with the model in
+  the same run.
+
+Before it counts, the script compares its two exhaustive searches with the
+model's own (``search.exhaustive_record`` and ``floatref``) on the first
+three channels. It fails when the simulation fails, when a figure is
+missed, or when the stimulus, the egress log or the records do not read
+back as expected, and it ends with ``N passed, N failed``. Run a case
+after ``make tb cases``:
+
+.. code-block:: sh
+
+   python3 dv/model/accuracy.py build/cases/accuracy_64qam_8db
+
+``make test`` runs all five as ``top_accuracy_*``. Add ``--no-sim`` to check
+the egress log of an earlier run again, which counts the simulation as not
+run.
+
+Differences from floating-point ML
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For every vector whose fixed-point hypothesis differs from floating-point
+ML, the script prints both symbol vectors, the differing bits with their
+egress LLRs and a cause. The difference is a tie when the floating-point
+metrics of the two hypotheses are within one LSB of the fixed-point metric
+(``2^(2e - 16)`` squared sample LSBs at block exponent e). Otherwise it is
+a precision loss. The script then evaluates the metric gap between the
+two hypotheses with exact floating-point R, ``z`` and regularization
+weights in the model's units, and again with one of the model's values in
+place of the exact one: R (with ``z`` solved from it), ``1/r_ii`` (its
+relative error), the rest of the error in ``z``, the regularization
+correction, and the rounding of each cost. The value that moves the gap
+furthest towards the fixed-point choice is the cause. A vector whose
+channel saturates R, ``z`` or the Gram matrix is put down to the block
+exponent instead.
+
+Accuracy results
+~~~~~~~~~~~~~~~~
+
+Measured with the ``top_accuracy_*`` tests of ``make test``, run on their
+own with ``python3 dv/run_tests.py --list dv/tests/regression.list --only
+top_accuracy --jobs 3`` after ``make tb cases``. Every run passed
+its testbench checks, so the egress was bit-exact with the model, and every
+job's node count stayed below 65535 (the largest was 37,669 at 16-QAM and
+3 dB).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 12 18 10 12 12
+
+   * - Case
+     - LLRs within 2 LSB (largest error)
+     - Float LLRs inside the clip
+     - Hard decisions equal to float ML
+     - Nodes a vector
+     - Cycles
+     - Processor time
+   * - ``accuracy_16qam_3db``
+     - 100.000% (0.51)
+     - 85.4%
+     - 9,999 (99.99%)
+     - 163.6
+     - 734,016
+     - 190 s
+   * - ``accuracy_16qam_8db``
+     - 100.000% (0.52)
+     - 35.2%
+     - 10,000 (100%)
+     - 18.0
+     - 156,324
+     - 58 s
+   * - ``accuracy_64qam_8db``
+     - 100.000% (0.53)
+     - 73.9%
+     - 9,998 (99.98%)
+     - 86.1
+     - 395,966
+     - 124 s
+   * - ``accuracy_64qam_14db``
+     - 100.000% (0.60)
+     - 28.5%
+     - 9,999 (99.99%)
+     - 10.1
+     - 113,808
+     - 67 s
+   * - ``accuracy_mixed_20db``
+     - 99.826% (5.28)
+     - 17.2%
+     - 9,997 (99.97%)
+     - 5.0
+     - 129,942
+     - 114 s
+
+The hard decisions in the table are the fixed-point hypotheses. The egress
+agrees with them on every vector: its LLR bytes equal the fixed-point
+exhaustive clipped max-log, and the sign of every non-zero LLR equals
+floating-point ML on all 50,000 vectors. In each of the seven vectors that
+differ, the differing bits leave the egress as LLR 0.
+
+None of the seven is a tie. The four at 16-QAM and 64-QAM are precision
+losses in R. The floating-point metrics of the two hypotheses differ by 6
+to 82 LSB of the fixed-point metric, which is below 0.01 LSB of the LLR,
+and the model's R in place of the exact one moves the gap by 21 to 263 LSB
+the other way. The three at mixed QPSK and 256-QAM are losses in the
+regularization correction. There the floating-point gap is 0.13 to 0.25 LSB
+of the LLR, and the correction alone moves the fixed-point gap by 12 to 18
+LSB of the metric, which points at the precision of the regularization
+weight of a 256-QAM layer. The same case has the largest LLR error (5.28
+LSB), which the script does not trace to a cause. No difference was traced to ``z``, ``1/r_ii``, the block exponent or the
+rounding of the costs.
+
+Processor time is that of the simulation and the check together. On a
+machine loaded by other work, the five runs took 340 to 984 s each on three
+jobs. The case folders are written by ``make cases``, where the model
+searches every vector: ``accuracy_16qam_3db`` takes 60 s of processor time
+and ``accuracy_64qam_8db`` 37 s. ``gen_case.py --jobs N`` writes case
+folders side by side.
+
+At 16-QAM and 3 dB the simulation takes most of the time, and the block
+needs about 73 cycles a vector, where the engines' node rate alone would
+give 13.6. No rate is specified for searches without a cap, and the
+difference was not analyzed.
 
 Coverage
 --------

@@ -4,7 +4,9 @@ module kur_tse
   import kur_pkg::*;
   import kur_tse_pkg::*;
 #(
-    parameter kur_pkg::cfg_t Cfg = kur_pkg::DefaultCfg
+    parameter kur_pkg::cfg_t Cfg = kur_pkg::DefaultCfg,
+    parameter type start_t = kur_pkg::tse_start_t,
+    parameter type res_t = kur_pkg::res_beat_t
 ) (
     input logic clk_i,
     // verilator lint_off SYNCASYNCNET
@@ -20,19 +22,20 @@ module kur_tse
     input logic       bcast_valid_i,
     input ctx_bcast_t bcast_i,
 
-    input  logic       start_valid_i,
-    output logic       start_ready_o,
-    input  tse_start_t start_i,
+    input  logic   start_valid_i,
+    output logic   start_ready_o,
+    input  start_t start_i,
 
-    output logic      res_valid_o,
-    input  logic      res_ready_i,
-    output res_beat_t res_o,
+    output logic res_valid_o,
+    input  logic res_ready_i,
+    output res_t res_o,
 
     output logic idle_o
 );
 
   logic [LayerCountW-1:0] layers;
   logic [TupleCountW-1:0] tuple_size;
+  logic [NumContexts-1:0][BitW:0] ctx_bits_q;
 
   // Step launch
   path_t turn;
@@ -91,13 +94,20 @@ module kur_tse
 
   // Register the job constants to keep the port off the step's paths. They
   // hold for the whole job, which must be set a cycle before its first hand-off.
+  // The bits of a vector are counted per context slot from the same port, so
+  // that the count is ready with the layers. A slot's modulations settle three
+  // cycles after its broadcast beat, a cycle ahead of the earliest hand-off.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       layers <= '0;
       tuple_size <= '0;
+      ctx_bits_q <= '0;
     end else begin
       layers <= job_i.layers;
       tuple_size <= job_i.tuple;
+      for (int c = 0; c < NumContexts; c++) begin
+        ctx_bits_q[c] <= vector_bits(ctx_mods[c], job_i.layers);
+      end
     end
   end
 
@@ -120,12 +130,14 @@ module kur_tse
       .mods_o(ctx_mods)
   );
 
-  kur_tse_step u_step (
+  kur_tse_step #(
+      .start_t(start_t)
+  ) u_step (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .layers_i(layers),
       .abort_i(abort_i),
-      .mods_i(ctx_mods),
+      .ctx_bits_i(ctx_bits_q),
       .start_valid_i(start_valid_i),
       .start_ready_o(start_ready_o),
       .start_i(start_i),
@@ -225,7 +237,8 @@ module kur_tse
   );
 
   kur_tse_record #(
-      .Cfg(Cfg)
+      .Cfg  (Cfg),
+      .res_t(res_t)
   ) u_record (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
