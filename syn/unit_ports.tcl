@@ -1,9 +1,4 @@
 # Unit port budgets (times in ps)
-#
-# A unit SDC sources this file through KUR_SYN_DIR and then gives every port
-# a class with unit_input or unit_output. The source or sink is a register of
-# the neighbour, or its logic, and the wire is near (an adjacent unit) or far
-# (across the floorplan, to or from the twelve engines).
 
 set clock_period 3000
 
@@ -13,7 +8,8 @@ set launch_logic 1050
 set capture_register 30
 set capture_logic 1050
 
-# Wire between units, with repeaters
+# Wire between units, with repeaters: near is an adjacent unit, far crosses
+# the floorplan to or from the twelve engines
 set wire_near 150
 set wire_far 500
 
