@@ -120,7 +120,7 @@ def abort_points(builder, plans):
     beats = 0
     for plan in plans:
         completion = plan.result.completion
-        if plan.abort_at is not None:
+        if plan.abort_at is not None and plan.spec.get("abort_wait") is None:
             c.comment(f"abort job seq {completion.seq} while it waits for the rest of its frame")
             c.command("wait_egress", beats + plan.abort_at * beats_per_vector(plan.descriptor), builder.timeout())
             c.apb_poll(reg.ACTIVE_SEQ, completion.seq, 0xFFFFFFFF, builder.timeout())

@@ -288,9 +288,12 @@ class CaseBuilder:
         """
         desc = plan.descriptor
         completion = plan.result.completion
+        per_vector = len(stream.llr_beats(bytes(desc.bits_per_vector()))) if desc.uplink else -(-desc.antennas // 8)
+        if plan.abort_at is not None:
+            self.timed_abort_at_count(plan, per_vector)
+            return
         if completion.code != dsc.CODE_OK:
             raise ValueError("a timed abort needs a job that would otherwise complete")
-        per_vector = len(stream.llr_beats(bytes(desc.bits_per_vector()))) if desc.uplink else -(-desc.antennas // 8)
         self.case.egress_any(0, per_vector * desc.vectors)
         self.case.egress_beat(bytes(32), 1, 1, 0xFFFFFFFF)
         aborted = dsc.Completion(completion.seq, completion.tag, dsc.CODE_ABORTED, desc.direction)
@@ -311,6 +314,32 @@ class CaseBuilder:
             f"job seq {completion.seq}: aborted {plan.spec['abort_wait']} cycles after the stream starts, "
             f"before its {desc.vectors} vectors can all leave; emitted, nodes and LLRs depend on timing and are "
             "not compared, the code and the error beat are"
+        )
+
+    def timed_abort_at_count(self, plan, per_vector):
+        """Expectations of a timed abort whose admitted count the stimulus fixes.
+
+        The model ran with that count, so the code, fault and emitted count
+        are exact. The searches in flight end early, so the LLRs and the node
+        count are not compared.
+        """
+        completion = plan.result.completion
+        self.case.egress_any(per_vector * completion.emitted)
+        self.case.egress_beat(bytes(32), 1, 1, 0xFFFFFFFF)
+        mask = bytearray(b"\xff" * dsc.RECORD_BYTES)
+        mask[0x10:0x14] = bytes(4)
+        self.case.expect_word(
+            self.cpl_base + 32 * self.cpl_slot,
+            int.from_bytes(completion.pack(), "little"),
+            int.from_bytes(bytes(mask), "little"),
+        )
+        self.model.record_written(self.cpl_base + 32 * self.cpl_slot)
+        self.cpl_slot += 1
+        self.counts_known = False
+        self.case.note(
+            f"job seq {completion.seq}: aborted {plan.spec['abort_wait']} cycles after the stream starts with "
+            f"{plan.abort_at} vectors admitted, while their searches run; {completion.describe()}, its LLRs and "
+            "node count depend on timing and are not compared"
         )
 
     def describe_job(self, plan):

@@ -115,11 +115,15 @@ class Subsystem:
         if abort_at is not None:
             errors.append((abort_at, dsc.CODE_ABORTED, 0))
 
-        # Fetch and preprocess channels in order below the kept stop
+        # Fetch and preprocess channels in order up to the kept stop. A channel
+        # that starts exactly at the stop is still read while the kept code is
+        # above the pivot code, so that its read or pivot error wins the tie
+        # whatever the order of detection.
         contexts = []
         for index in range(desc.channels()):
-            stop, _, _ = min(errors) if errors else (desc.vectors, 0, 0)
-            if index * desc.group >= stop:
+            stop, code, _ = min(errors) if errors else (desc.vectors, dsc.CODE_OK, 0)
+            first = index * desc.group
+            if first > stop or (first == stop and code <= dsc.CODE_PIVOT):
                 break
             h, failed = read_channel(self.memory, desc, index)
             if failed:
