@@ -1,3 +1,4 @@
++incdir+dv/unit/linear
 rtl/kur_pkg.sv
 rtl/kur_fifo.sv
 rtl/kur_mac_bank.sv

@@ -3,6 +3,8 @@
 module tb_downlink;
   import kur_pkg::*;
 
+  localparam string BenchName = "tb_downlink";
+  localparam string CaseList = "dl_cases.txt";
   localparam int MaxChannels = 8;
   localparam int MaxVectors = 600;
   localparam int TimeoutCycles = 200000;
@@ -96,47 +98,23 @@ module tb_downlink;
       .sat_count_o(sat_count)
   );
 
+  `include "linear_bench.svh"
+
   // ---------------------------------------------------------------------------
   // Case data
   // ---------------------------------------------------------------------------
 
-  int layers;
-  int antennas;
-  int group;
-  int channels;
-  int beta;
-  int exps[MaxChannels];
-  int perm[MaxChannels][MaxLayers];
-  int inv_r[MaxChannels][MaxLayers];
-  int r_val[MaxChannels][MaxLayers][MaxLayers][2];
-  logic [HRowW-1:0] h_rows[MaxChannels][MaxAntennas];
   logic [IngressDataW-1:0] s_beats[MaxVectors];
   int x_expect[MaxVectors][MaxAntennas][2];
   int sat_expect[MaxVectors];
   real x_float[MaxVectors][MaxAntennas][2];
-
-  function automatic int read_int(int fd);
-    int value;
-    if ($fscanf(fd, "%d", value) != 1) begin
-      $fatal(1, "tb_downlink: case file ended early");
-    end
-    return value;
-  endfunction
-
-  function automatic real read_real(int fd);
-    real value;
-    if ($fscanf(fd, "%f", value) != 1) begin
-      $fatal(1, "tb_downlink: case file ended early");
-    end
-    return value;
-  endfunction
 
   task automatic load_case(string path);
     int fd;
     int vector;
     fd = $fopen(path, "r");
     if (fd == 0) begin
-      $fatal(1, "tb_downlink: cannot open %s", path);
+      $fatal(1, "%s: cannot open %s", BenchName, path);
     end
     layers = read_int(fd);
     antennas = read_int(fd);
@@ -145,22 +123,7 @@ module tb_downlink;
     beta = read_int(fd);
     vector = 0;
     for (int channel = 0; channel < channels; channel++) begin
-      exps[channel] = read_int(fd);
-      for (int level = 0; level < MaxLayers; level++) begin
-        perm[channel][level] = read_int(fd);
-        void'(read_int(fd));
-        inv_r[channel][level] = read_int(fd);
-        for (int u = 0; u < MaxLayers; u++) begin
-          r_val[channel][level][u][0] = read_int(fd);
-          r_val[channel][level][u][1] = read_int(fd);
-        end
-      end
-      for (int antenna = 0; antenna < antennas; antenna++) begin
-        for (int layer = 0; layer < MaxLayers; layer++) begin
-          h_rows[channel][antenna][ComplexW*layer+:SampleW] = SampleW'(read_int(fd));
-          h_rows[channel][antenna][ComplexW*layer+SampleW+:SampleW] = SampleW'(read_int(fd));
-        end
-      end
+      read_channel(fd, channel);
       for (int index = 0; index < group; index++) begin
         // Fill lanes at or above N with noise; the solver must ignore them
         for (int word = 0; word < IngressDataW / 32; word++) begin
@@ -192,27 +155,9 @@ module tb_downlink;
   endtask
 
   // ---------------------------------------------------------------------------
-  // H store model
-  // ---------------------------------------------------------------------------
-
-  logic [HRowW-1:0] h_store[NumContexts][MaxAntennas];
-  bit random_mode;
-
-  always_ff @(posedge clk) begin
-    h_data_valid <= h_rd_valid && h_rd_ready;
-    if (h_rd_valid && h_rd_ready) begin
-      h_data <= h_store[h_rd.ctx][h_rd.row];
-    end else begin
-      h_data <= 'x;
-    end
-    h_rd_ready <= !random_mode || ($urandom_range(99) < 60);
-  end
-
-  // ---------------------------------------------------------------------------
   // Publisher, driver and checkers
   // ---------------------------------------------------------------------------
 
-  int published[MaxChannels];
   int released[MaxChannels];
   int x_seen;
   int x_errors;
@@ -221,46 +166,10 @@ module tb_downlink;
   int release_errors;
   int sat_seen;
   int sat_total;
-  int cycle;
-  int first_in_cycle;
-  int last_in_cycle;
-  int first_out_cycle;
-  int last_out_cycle;
-  int vectors_in;
   int out_beat_index;
   int out_vector;
   real error_power;
   real reference_power;
-
-  always_ff @(posedge clk) cycle <= cycle + 1;
-
-  task automatic publish(int channel);
-    int ctx;
-    ctx = channel % NumContexts;
-    for (int antenna = 0; antenna < MaxAntennas; antenna++) begin
-      h_store[ctx][antenna] = (antenna < antennas) ? h_rows[channel][antenna] : HRowW'($urandom());
-    end
-    for (int level = 0; level < layers; level++) begin
-      @(negedge clk);
-      bcast_valid = 1'b1;
-      bcast = '0;
-      bcast.ctx = CtxW'(ctx);
-      bcast.level = LayerW'(level);
-      bcast.last = (level == layers - 1);
-      for (int u = 0; u < MaxLayers; u++) begin
-        bcast.r[u].re = RW'(r_val[channel][level][u][0]);
-        bcast.r[u].im = RW'(r_val[channel][level][u][1]);
-      end
-      bcast.inv_r = InvRW'(inv_r[channel][level]);
-      bcast.layer = LayerW'(perm[channel][level]);
-      bcast.mod = ModQpsk;
-      bcast.block_exp = BlockExpW'(exps[channel]);
-      bcast.beta = 16'(beta);
-    end
-    @(negedge clk);
-    bcast_valid = 1'b0;
-    published[channel] = cycle;
-  endtask
 
   // Publish each channel once the channel four before it has been released
   task automatic publisher();
@@ -287,14 +196,7 @@ module tb_downlink;
       vec.first = 1'b1;
       vec.last  = 1'b1;
       vec.data  = s_beats[vector];
-      // Sample ready just before the edge that takes the beat
-      forever begin
-        bit taken;
-        #4;
-        taken = vec_ready;
-        @(negedge clk);
-        if (taken) break;
-      end
+      wait_taken();
       vec_valid = 1'b0;
       if (vector == 0) first_in_cycle = cycle;
       last_in_cycle = cycle;
@@ -385,33 +287,6 @@ module tb_downlink;
   // Cases
   // ---------------------------------------------------------------------------
 
-  int passed;
-  int failed;
-
-  // End a hung run as a failed check
-  localparam longint unsigned WatchdogCycles = 2_000_000;
-  longint unsigned watchdog_count = 0;
-
-  always @(posedge clk) begin
-    watchdog_count <= watchdog_count + 1;
-    if (watchdog_count == WatchdogCycles) begin
-      failed++;
-      $display("FAIL watchdog: still running after %0d cycles", WatchdogCycles);
-      $display("%0d passed, %0d failed", passed, failed);
-      $fatal(1, "tb_downlink hung");
-    end
-  end
-
-  task automatic check(bit ok, string what);
-    if (ok) begin
-      passed++;
-      $display("PASS %s", what);
-    end else begin
-      failed++;
-      $display("FAIL %s", what);
-    end
-  endtask
-
   task automatic run_case(string dir, string name, bit random, real rate_limit, bit check_evm);
     int  start;
     int  expected_sat;
@@ -419,8 +294,7 @@ module tb_downlink;
     load_case({dir, "/", name, ".txt"});
     random_mode = random;
     for (int channel = 0; channel < MaxChannels; channel++) begin
-      published[channel] = -1;
-      released[channel]  = 0;
+      released[channel] = 0;
     end
     x_seen = 0;
     x_errors = 0;
@@ -429,7 +303,6 @@ module tb_downlink;
     release_errors = 0;
     sat_seen = 0;
     sat_total = 0;
-    vectors_in = 0;
     out_beat_index = 0;
     out_vector = 0;
     error_power = 0.0;
@@ -443,10 +316,7 @@ module tb_downlink;
     job.layers = LayerCountW'(layers);
     job.antennas = AntennaCountW'(antennas);
     job.beta = 16'(beta);
-    @(negedge clk);
-    job_start = 1'b1;
-    @(negedge clk);
-    job_start = 1'b0;
+    start_job();
     start = cycle;
     fork
       publisher();
@@ -474,53 +344,17 @@ module tb_downlink;
       check(evm_db <= EvmLimitDb, {name, " EVM against the floating-point precoder"});
     end
     if (rate_limit > 0.0) begin
-      real in_rate;
-      real out_rate;
-      in_rate  = real'(last_in_cycle - first_in_cycle + 1) / real'(channels * group);
-      out_rate = real'(last_out_cycle - first_out_cycle + 1) / real'(channels * group);
-      $display("case %s: %0.3f cycles per vector at the input, %0.3f at the output (limit %0.2f)",
-               name, in_rate, out_rate, rate_limit);
-      check(in_rate <= rate_limit && out_rate <= rate_limit, {name, " rate"});
+      check_rate(name, rate_limit);
     end
   endtask
 
-  initial begin
-    string dir;
-    string name;
-    int list;
-    if (!$value$plusargs("cases=%s", dir)) begin
-      $fatal(1, "tb_downlink: +cases=DIR is required");
+  task automatic run_named(string dir, string name);
+    if (name == "dl_rate8") begin
+      // Rate run: no input gaps and no backpressure
+      run_case(dir, name, 1'b0, 4.4, 1'b1);
+    end else begin
+      run_case(dir, name, 1'b1, 0.0, name != "dl_sat");
     end
-    job = '0;
-    job_start = 1'b0;
-    bcast_valid = 1'b0;
-    bcast = '0;
-    vec_valid = 1'b0;
-    vec = '0;
-    cycle = 0;
-    passed = 0;
-    failed = 0;
-    random_mode = 1'b0;
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
-    repeat (2) @(negedge clk);
-    list = $fopen({dir, "/dl_cases.txt"}, "r");
-    if (list == 0) begin
-      $fatal(1, "tb_downlink: no case list in %s", dir);
-    end
-    while ($fscanf(
-        list, "%s", name
-    ) == 1) begin
-      if (name == "dl_rate8") begin
-        // Rate run: no input gaps and no backpressure
-        run_case(dir, name, 1'b0, 4.4, 1'b1);
-      end else begin
-        run_case(dir, name, 1'b1, 0.0, name != "dl_sat");
-      end
-    end
-    $fclose(list);
-    $display("%0d passed, %0d failed", passed, failed);
-    $finish;
-  end
+  endtask
 
 endmodule

@@ -3,6 +3,8 @@
 module tb_linear;
   import kur_pkg::*;
 
+  localparam string BenchName = "tb_linear";
+  localparam string CaseList = "cases.txt";
   localparam int MaxChannels = 8;
   localparam int MaxVectors = 600;
   localparam int TimeoutCycles = 200000;
@@ -95,63 +97,31 @@ module tb_linear;
       .wvec_o(wvec)
   );
 
+  `include "linear_bench.svh"
+
   // ---------------------------------------------------------------------------
   // Case data
   // ---------------------------------------------------------------------------
 
-  int layers;
-  int antennas;
-  int group;
-  int channels;
-  int exps[MaxChannels];
-  int perm[MaxChannels][MaxLayers];
-  int mods[MaxChannels][MaxLayers];
-  int inv_r[MaxChannels][MaxLayers];
-  int r_val[MaxChannels][MaxLayers][MaxLayers][2];
-  logic [HRowW-1:0] h_rows[MaxChannels][MaxAntennas];
   logic [IngressDataW-1:0] y_beats[MaxVectors][2];
   int b_expect[MaxVectors][MaxLayers][2];
   int z_expect[MaxVectors][MaxLayers][2];
-
-  function automatic int read_int(int fd);
-    int value;
-    int count;
-    count = $fscanf(fd, "%d", value);
-    if (count != 1) begin
-      $fatal(1, "tb_linear: case file ended early");
-    end
-    return value;
-  endfunction
 
   task automatic load_case(string path);
     int fd;
     int vector;
     fd = $fopen(path, "r");
     if (fd == 0) begin
-      $fatal(1, "tb_linear: cannot open %s", path);
+      $fatal(1, "%s: cannot open %s", BenchName, path);
     end
     layers = read_int(fd);
     antennas = read_int(fd);
     group = read_int(fd);
     channels = read_int(fd);
+    beta = 0;
     vector = 0;
     for (int channel = 0; channel < channels; channel++) begin
-      exps[channel] = read_int(fd);
-      for (int level = 0; level < MaxLayers; level++) begin
-        perm[channel][level]  = read_int(fd);
-        mods[channel][level]  = read_int(fd);
-        inv_r[channel][level] = read_int(fd);
-        for (int u = 0; u < MaxLayers; u++) begin
-          r_val[channel][level][u][0] = read_int(fd);
-          r_val[channel][level][u][1] = read_int(fd);
-        end
-      end
-      for (int antenna = 0; antenna < antennas; antenna++) begin
-        for (int layer = 0; layer < MaxLayers; layer++) begin
-          h_rows[channel][antenna][ComplexW*layer+:SampleW] = SampleW'(read_int(fd));
-          h_rows[channel][antenna][ComplexW*layer+SampleW+:SampleW] = SampleW'(read_int(fd));
-        end
-      end
+      read_channel(fd, channel);
       for (int index = 0; index < group; index++) begin
         // Fill lanes past A with noise; the array must ignore them
         for (int beat = 0; beat < 2; beat++) begin
@@ -179,68 +149,15 @@ module tb_linear;
   endtask
 
   // ---------------------------------------------------------------------------
-  // H store model
-  // ---------------------------------------------------------------------------
-
-  logic [HRowW-1:0] h_store[NumContexts][MaxAntennas];
-  bit random_mode;
-  int ready_percent;
-
-  always_ff @(posedge clk) begin
-    h_data_valid <= h_rd_valid && h_rd_ready;
-    if (h_rd_valid && h_rd_ready) begin
-      h_data <= h_store[h_rd.ctx][h_rd.row];
-    end else begin
-      h_data <= 'x;
-    end
-    h_rd_ready <= !random_mode || ($urandom_range(99) < 60);
-  end
-
-  // ---------------------------------------------------------------------------
   // Publisher, driver and checkers
   // ---------------------------------------------------------------------------
 
-  int published[MaxChannels];
+  int ready_percent;
   int solved_count[MaxChannels];
   int b_seen;
   int z_seen;
   int b_errors;
   int z_errors;
-  int cycle;
-  int first_in_cycle;
-  int last_in_cycle;
-  int first_out_cycle;
-  int last_out_cycle;
-  int vectors_in;
-
-  always_ff @(posedge clk) cycle <= cycle + 1;
-
-  task automatic publish(int channel);
-    int ctx;
-    ctx = channel % NumContexts;
-    for (int antenna = 0; antenna < MaxAntennas; antenna++) begin
-      h_store[ctx][antenna] = (antenna < antennas) ? h_rows[channel][antenna] : HRowW'($urandom());
-    end
-    for (int level = 0; level < layers; level++) begin
-      @(negedge clk);
-      bcast_valid = 1'b1;
-      bcast = '0;
-      bcast.ctx = CtxW'(ctx);
-      bcast.level = LayerW'(level);
-      bcast.last = (level == layers - 1);
-      for (int u = 0; u < MaxLayers; u++) begin
-        bcast.r[u].re = RW'(r_val[channel][level][u][0]);
-        bcast.r[u].im = RW'(r_val[channel][level][u][1]);
-      end
-      bcast.inv_r = InvRW'(inv_r[channel][level]);
-      bcast.layer = LayerW'(perm[channel][level]);
-      bcast.mod = mod_e'(mods[channel][level]);
-      bcast.block_exp = BlockExpW'(exps[channel]);
-    end
-    @(negedge clk);
-    bcast_valid = 1'b0;
-    published[channel] = cycle;
-  endtask
 
   // Publish each channel once the channel four before it has left the solver
   task automatic publisher();
@@ -270,14 +187,7 @@ module tb_linear;
         vec.first = (beat == 0);
         vec.last  = (beat == beats - 1);
         vec.data  = y_beats[vector][beat];
-        // Sample ready just before the edge that takes the beat
-        forever begin
-          bit taken;
-          #4;
-          taken = vec_ready;
-          @(negedge clk);
-          if (taken) break;
-        end
+        wait_taken();
         vec_valid = 1'b0;
         if (vector == 0 && beat == 0) first_in_cycle = cycle;
         last_in_cycle = cycle;
@@ -358,33 +268,6 @@ module tb_linear;
   // Cases
   // ---------------------------------------------------------------------------
 
-  int passed;
-  int failed;
-
-  // End a hung run as a failed check
-  localparam longint unsigned WatchdogCycles = 2_000_000;
-  longint unsigned watchdog_count = 0;
-
-  always @(posedge clk) begin
-    watchdog_count <= watchdog_count + 1;
-    if (watchdog_count == WatchdogCycles) begin
-      failed++;
-      $display("FAIL watchdog: still running after %0d cycles", WatchdogCycles);
-      $display("%0d passed, %0d failed", passed, failed);
-      $fatal(1, "tb_linear hung");
-    end
-  end
-
-  task automatic check(bit ok, string what);
-    if (ok) begin
-      passed++;
-      $display("PASS %s", what);
-    end else begin
-      failed++;
-      $display("FAIL %s", what);
-    end
-  endtask
-
   // Array cycles per uplink vector: one beat a cycle up to four layers, then
   // eight layer and antenna-group slots a cycle
   function automatic int vector_cycles(int count, int antenna_count);
@@ -396,28 +279,23 @@ module tb_linear;
     return (count * groups + 7) / 8;
   endfunction
 
-  task automatic run_case(string dir, string name, bit random, bit check_rate);
+  task automatic run_case(string dir, string name, bit random, bit rate);
     int start;
     load_case({dir, "/", name, ".txt"});
     random_mode   = random;
     ready_percent = 70;
     for (int channel = 0; channel < MaxChannels; channel++) begin
-      published[channel] = -1;
       solved_count[channel] = 0;
     end
     b_seen = 0;
     z_seen = 0;
     b_errors = 0;
     z_errors = 0;
-    vectors_in = 0;
     job = '0;
     job.dir = DirUplink;
     job.layers = LayerCountW'(layers);
     job.antennas = AntennaCountW'(antennas);
-    @(negedge clk);
-    job_start = 1'b1;
-    @(negedge clk);
-    job_start = 1'b0;
+    start_job();
     start = cycle;
     fork
       publisher();
@@ -433,56 +311,18 @@ module tb_linear;
         name, layers, antennas, vectors_in, b_seen, z_seen, b_errors, z_errors);
     check(b_seen == channels * group && b_errors == 0, {name, " matched filter"});
     check(z_seen == channels * group && z_errors == 0, {name, " forward substitution"});
-    if (check_rate) begin
-      real in_rate;
-      real out_rate;
-      real rate_limit;
-      rate_limit = real'(vector_cycles(layers, antennas)) + 0.01;
-      in_rate = real'(last_in_cycle - first_in_cycle + 1) / real'(channels * group);
-      out_rate = real'(last_out_cycle - first_out_cycle + 1) / real'(channels * group);
-      $display("case %s: %0.3f cycles per vector at the input, %0.3f at the output (limit %0.2f)",
-               name, in_rate, out_rate, rate_limit);
-      check(in_rate <= rate_limit && out_rate <= rate_limit, {name, " rate"});
+    if (rate) begin
+      check_rate(name, real'(vector_cycles(layers, antennas)) + 0.01);
     end
   endtask
 
-  initial begin
-    string dir;
-    string name;
-    int list;
-    if (!$value$plusargs("cases=%s", dir)) begin
-      $fatal(1, "tb_linear: +cases=DIR is required");
+  task automatic run_named(string dir, string name);
+    if (name.substr(0, 3) == "rate") begin
+      // Rate runs: no input gaps and no backpressure
+      run_case(dir, name, 1'b0, 1'b1);
+    end else begin
+      run_case(dir, name, 1'b1, 1'b0);
     end
-    job = '0;
-    job_start = 1'b0;
-    bcast_valid = 1'b0;
-    bcast = '0;
-    vec_valid = 1'b0;
-    vec = '0;
-    cycle = 0;
-    passed = 0;
-    failed = 0;
-    random_mode = 1'b0;
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
-    repeat (2) @(negedge clk);
-    list = $fopen({dir, "/cases.txt"}, "r");
-    if (list == 0) begin
-      $fatal(1, "tb_linear: no case list in %s", dir);
-    end
-    while ($fscanf(
-        list, "%s", name
-    ) == 1) begin
-      if (name.substr(0, 3) == "rate") begin
-        // Rate runs: no input gaps and no backpressure
-        run_case(dir, name, 1'b0, 1'b1);
-      end else begin
-        run_case(dir, name, 1'b1, 1'b0);
-      end
-    end
-    $fclose(list);
-    $display("%0d passed, %0d failed", passed, failed);
-    $finish;
-  end
+  endtask
 
 endmodule
