@@ -30,6 +30,9 @@ Testbench
      - 512-bit ingress source with random idle cycles
    * - ``kur_axis_sink.sv``
      - 256-bit egress sink with random TREADY, comparing beat by beat
+   * - ``kur_slot_hold_mon.sv``
+     - reorder slot hold times at the dispatcher's hand-off and release
+       ports (see `Slot hold`_)
    * - ``kur_tb_pkg.sv``
      - check tally, random numbers, case file parsing
    * - ``tb.f``
@@ -80,6 +83,9 @@ plusargs and its own random-state option, and its commands are in
    * - ``+apb_no_wait_after=N``
      - APB wait states fail from the Nth cycle after reset (default 4, 0
        allows them; the stand-in block runs with 0)
+   * - ``+slot_hold_check``
+     - makes the longest reorder slot hold a check against the case's
+       ``slot_hold_bound`` (see `Slot hold`_)
 
 The run prints the case's notes, each script command as it starts, and a
 line every 1,000 egress beats. The last line is ``N passed, N failed``,
@@ -114,7 +120,8 @@ fails the run.
        ``axi_stall_pct P`` (optional, percent of cycles each of ARREADY,
        AWREADY and WREADY is low);
        ``timeout_cycles N``; ``rate_check NAME MAX VECTORS`` (optional,
-       repeatable, MAX may have a fraction)
+       repeatable, MAX may have a fraction); ``slot_hold_bound B``
+       (optional, cycles, may have a fraction)
    * - ``memory.txt``
      - ``ADDR DATA``: 16-digit byte address, 32-byte aligned, and 64-digit
        word with byte 0 in bits 7:0
@@ -250,6 +257,9 @@ run.
        VECTORS, exceed MAX, or no beat was seen
    * - watchdog
      - the run reaches ``timeout_cycles`` (default 1,000,000)
+   * - slot hold (with ``+slot_hold_check`` only)
+     - the longest reorder slot hold exceeds ``slot_hold_bound``, or the
+       case gives no bound or no vector was handed off
 
 The models check the block's side of each port with concurrent assertions
 (sampled at the rising edge, disabled in reset) and with a per-cycle check
@@ -344,6 +354,13 @@ contain and where each item is checked.
      - each completion code, two errors in both detection orders, each
        followed by a job checked bit-exact
      - completion records, egress, ``IRQ_STATUS``
+   * - error ties
+     - a channel read or pivot error at the same stop position as a
+       missing frame (stop 0), a frame short by exactly the failing
+       channel's vectors, or an abort while admission waits for that
+       channel, each in both detection orders and followed by a job checked
+       bit-exact (``tie_*``, see `Error ties`_)
+     - completion code and fault, egress, next job
    * - abort
      - abort in mid-job and swept over the window around a job's last beat
      - ``any MIN MAX``, completion record under mask
@@ -366,6 +383,60 @@ contain and where each item is checked.
    * - random initial state
      - any case, started from random state
      - all of the above
+
+Error ties
+~~~~~~~~~~
+
+A channel read error (3) or pivot error (4) can tie with a stream or abort
+error at the channel's first vector ``c*G``. The specification gives the tie
+to the lower code whatever the order of detection, so the failing channel
+must still be fetched and factorized after the other error is kept. Each
+``tie_*`` case runs one such job and then a clean job checked bit-exact. The
+order is set by the AXI read latency and the stream timing. With every read
+taking 2000 cycles and the stream started before the jobs, the other error
+is kept well before the failing channel returns, because channels are
+fetched one at a time. With the stream 6000 cycles late, or with the abort
+written while a search of several thousand cycles runs, the channel error
+comes first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 32 16
+
+   * - Cases (``read`` and ``pivot``)
+     - Tie
+     - Seen first
+     - Code
+   * - ``tie_*_tag_stream_first``
+     - channel 0 and a missing frame, stop 0
+     - stream tag error, reads of 2000 cycles
+     - 3 or 4
+   * - ``tie_*_tag_stream_late``
+     - the same
+     - channel error, stream 6000 cycles late
+     - 3 or 4
+   * - ``tie_*_short_stream_first``
+     - channel 1 and TLAST on vector 7, stop 8
+     - stream short error, reads of 2000 cycles
+     - 3 or 4
+   * - ``tie_*_short_stream_late``
+     - the same
+     - channel error, stream 6000 cycles late
+     - 3 or 4
+   * - ``tie_*_abort_first``
+     - channel 1 and an abort with vectors 0 to 7 out, stop 8
+     - abort, while admission waits for channel 1
+     - 3 or 4
+   * - ``tie_*_abort_late``
+     - channel 1 and an abort with vector 0 still searching (one vector a
+       channel, cap 1000), stop 1
+     - channel error
+     - 3 or 4
+
+In the ``abort_first`` cases every admitted vector has left before the
+abort, so the whole job is compared. In the ``abort_late`` cases the abort
+ends the search of vector 0 early, so its LLRs and the record's ``nodes``
+field are not compared, while the code, fault and ``emitted`` are.
 
 Testing the testbench
 ---------------------
@@ -479,10 +550,60 @@ MAC array and the solver, and the drain of the last searches. In downlink the
 egress port sets the rate, because 32 antenna samples fill four 256-bit
 beats, and the MAC array and the solver take the same four cycles a vector.
 
-The testbench does not yet report the longest time a vector holds its
-reorder slot, from hand-off to release, which :doc:`design_review` asks the
-uplink rate runs to report against 0.8 x 128 vector periods (450 cycles at 8
-layers and 225 at 4 layers).
+Slot hold
+~~~~~~~~~
+
+``kur_slot_hold_mon`` sits beside ``kur_top`` in the testbench and watches
+two ports only: the dispatcher's hand-off (``start_valid_o``,
+``start_ready_i`` and the ``seq`` and ``slot`` fields of ``start_o``) and the
+reorder buffer's release (``release_o`` and ``release_slot_o`` of
+``kur_rob``). A vector holds its slot from the cycle of its hand-off to the
+cycle in which the slot is read for the egress. At the end of every run the
+monitor prints the number of hand-offs and releases, the longest hold, the
+vector that had it and the cycle of its release. It also asserts that each
+hand-off goes into a free slot equal to the vector index modulo 128 and that
+only held slots are released.
+
+:doc:`design_review` bounds the hold at 0.8 x 128 vector periods, about
+450 cycles at 8 layers and 225 at 4 layers. The check takes the vector
+period as the rate limit of the run, so the bound is 0.8 x 128 x 4.4 =
+450.56 cycles for ``rate_ul_8x64`` and 0.8 x 128 x 2.2 = 225.28 cycles for
+``rate_ul_4x64``. A hold is a whole number of cycles, so 451 and 226 cycles
+are the first to fail. The case generator writes the bound into the case's
+``config.txt``.
+
+The rate entries print the hold and the bound but do not count them, so a
+long hold never masks the rate and bit-exact checks of the same run. The
+entries ``top_slot_hold_ul_8x64`` and ``top_slot_hold_ul_4x64`` run the
+same cases with ``+slot_hold_check``, which makes the bound a check of their
+own. Downlink vectors bypass the reorder buffer, so ``rate_dl_8`` hands off
+no vector and its run only reports that no slot was held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 18 16 26
+
+   * - Case
+     - Longest hold (cycles)
+     - Vector
+     - Bound (cycles)
+     - Result (``make test``)
+   * - ``rate_ul_8x64``
+     - 431
+     - 14,077
+     - 450.56
+     - ``top_slot_hold_ul_8x64`` passes
+   * - ``rate_ul_4x64``
+     - 226
+     - 1,986
+     - 225.28
+     - ``top_slot_hold_ul_4x64`` fails, listed in
+       ``dv/tests/known_failures.list``
+   * - ``rate_dl_8``
+     - none
+     - 
+     - 
+     - no hand-off (downlink)
 
 Coverage
 --------

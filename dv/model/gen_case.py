@@ -23,6 +23,8 @@ ROOT = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)),
 DEFAULT_CASES = os.path.join(ROOT, "dv", "tests", "cases")
 DEFAULT_OUT = os.path.join(ROOT, "build", "cases")
 
+SLOT_HOLD_PERIODS = 0.8 * 128
+
 SECOND_DESC_BASE = DESC_BASE + 0x8000
 SECOND_CPL_BASE = CPL_BASE + 0x8000
 
@@ -590,6 +592,10 @@ def recipe_rate(builder, definition):
     timeout = run_batch(builder, definition)
     vectors = sum(plan.descriptor.vectors for plan in builder.ring)
     c.rate_checks.append((definition["rate_name"], definition["max_cycles_per_vector"], vectors))
+    if all(plan.descriptor.uplink for plan in builder.ring):
+        # Slot hold bound: 0.8 x 128 vector periods at the rate limit
+        bound = SLOT_HOLD_PERIODS * definition["max_cycles_per_vector"]
+        c.config["slot_hold_bound"] = [f"{bound:.2f}"]
     reached = sum(plan.result.caps_reached for plan in builder.ring)
     traces = builder.take_traces()
     text = (f"Rate run: {vectors} vectors, at most {definition['max_cycles_per_vector']} cycles a vector from the "

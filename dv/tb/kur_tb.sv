@@ -28,6 +28,7 @@ module kur_tb;
   string folder;
   longint unsigned timeout_cycles = DefaultTimeoutCycles;
   rate_check_t rate_checks[$];
+  real slot_hold_bound = 0.0;
   int unsigned resets = 0;
   int unsigned irq_edges = 0;
   logic irq_before;
@@ -85,6 +86,20 @@ module kur_tb;
   localparam int unsigned NoWaitAfter = 0;
 `else
   localparam int unsigned NoWaitAfter = 4;
+`endif
+
+`ifndef KUR_TB_STUB
+  // Reorder slot hold times at the dispatcher's hand-off and release ports
+  kur_slot_hold_mon slot_hold (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .job_start_i(dut.u_dispatch.job_start_i),
+      .start_valid_i(dut.u_dispatch.start_valid_o),
+      .start_ready_i(dut.u_dispatch.start_ready_i),
+      .start_i(dut.u_dispatch.start_o),
+      .release_i(dut.u_dispatch.u_rob.release_o),
+      .release_slot_i(dut.u_dispatch.u_rob.release_slot_o)
+  );
 `endif
 
   kur_apb_master #(
@@ -196,6 +211,9 @@ module kur_tb;
                            rate.vectors) == 3 && word_count(lines[i]) == 4 && rate.vectors > 0;
           if (parsed) rate_checks.push_back(rate);
         end
+        "slot_hold_bound":
+        parsed = $sscanf(lines[i], "slot_hold_bound %f", slot_hold_bound) == 1 &&
+            word_count(lines[i]) == 2 && slot_hold_bound > 0.0;
         default: parsed = 0;
       endcase
       if (!parsed) check_failed("tb", $sformatf("%s: cannot parse '%s'", path, lines[i]));
@@ -522,10 +540,19 @@ module kur_tb;
              axi_memory.resets_in_traffic, source.resets_in_traffic, sink.resets_in_traffic);
   endfunction
 
+  // Longest reorder slot hold; +slot_hold_check makes the bound a check,
+  // which a separate regression entry runs so that it masks no other check
+  function automatic void report_slot_hold();
+`ifndef KUR_TB_STUB
+    slot_hold.report(slot_hold_bound, $test$plusargs("slot_hold_check"));
+`endif
+  endfunction
+
   task automatic finish_case();
     // Let the monitors take the last cycle before the tallies are read
     @(posedge clk);
     check_rates();
+    report_slot_hold();
     if (!source.finished())
       note("source", $sformatf(
            "%0d of %0d ingress beats were not taken",
