@@ -79,7 +79,7 @@ module kur_slot_hold_mon
       return;
     end
     note("slot hold", $sformatf(
-         "%0d vectors handed off, %0d released; longest hold %0d cycles, vector %0d of job %0d, released in cycle %0d",
+         "%0d vectors handed off, %0d released; longest hold %0d cycles, vector %0d in job %0d of the run, released in cycle %0d",
          handoffs,
          releases,
          longest,
