@@ -117,11 +117,11 @@ module kur_slot_hold_mon
   HandoffFree :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       handoff && !(release_i && release_slot_i == start_i.slot) |-> !held[start_i.slot])
-  else check_failed("slot hold", $sformatf("hand-off into slot %0d, which is still held", start_i.slot));
+  else check_failed("slot hold", $sformatf("hand-off into held slot %0d", start_i.slot));
 
   ReleaseHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni) release_i |-> held[release_slot_i])
-  else check_failed("slot hold", $sformatf("release of slot %0d, which is not held", release_slot_i));
+  else check_failed("slot hold", $sformatf("release of free slot %0d", release_slot_i));
 `endif
 
 endmodule

@@ -153,7 +153,7 @@ module tb_linear;
   // ---------------------------------------------------------------------------
 
   int ready_percent;
-  int solved_count[MaxChannels];
+  int solved_count  [MaxChannels];
   int b_seen;
   int z_seen;
   int b_errors;
