@@ -54,7 +54,7 @@ tb: $(TB_BIN)
 # Stimulus and expected files from the reference model
 cases:
 	@echo "cases: generating from dv/tests/cases"
-	$(PYTHON) dv/model/gen_case.py --out $(BUILD)/cases
+	$(PYTHON) dv/model/gen_case.py --jobs $(JOBS) --out $(BUILD)/cases
 
 test: tb cases
 	$(PYTHON) dv/run_tests.py --list dv/tests/regression.list \
