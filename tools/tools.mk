@@ -8,7 +8,6 @@ SLOW_LIBS := \
 	$(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 	$(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
 	$(ASAP7_LIB_DIR)/fakeregfile_128x64.lib
-DONT_USE := '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'
 MACRO_MODEL := dv/models/fakeregfile_128x64.sv
 
 TOOL_SYNTH := gatesyn
@@ -22,19 +21,30 @@ define elab_check
 		-D KUR_RAM_MACROS -f $(2)
 endef
 
-# Synthesis at the slow corner
-# $(1) top, $(2) file list, $(3) output folder
+# Whole-block synthesis at the slow corner, with the named modules built once
+# with their ports
+# $(1) top, $(2) file list, $(3) output folder, $(4) kept modules, $(5) extra sources
 define synth_run
+	rm -rf $(3)
 	mkdir -p $(3)
-	gatesyn --top $(1) $(foreach lib,$(SLOW_LIBS),--lib $(lib)) \
-		--sdc syn/kur_top.sdc --threads $(SYNTH_THREADS) \
-		$(foreach cell,$(DONT_USE),--dont-use $(cell)) --same-polarity \
-		-D KUR_RAM_MACROS -f $(2) -o $(3)/$(1).v > $(3)/$(1).log 2>&1; \
-	status=$$?; tail -n 40 $(3)/$(1).log; exit $$status
+	{ cat $(2); printf '%s\n' $(5); } > $(3)/sources.f
+	@echo "synth: $(1) into $(3), log in $(3)/synth.log"
+	SYNTH_KEEP="$(4)" SYNTH_NO_REFERENCE=1 gatesyn tools/synth_unit.tcl $(1) \
+		$(3)/sources.f syn/kur_top.sdc $(3) $(SYNTH_THREADS) $(SLOW_LIBS) \
+		> $(3)/synth.log 2>&1 || { tail -n 30 $(3)/synth.log; exit 1; }
+	$(PYTHON) tools/synth_report.py $(3) $(1)
 endef
 
 # Four-state simulation of the top-level testbench
 # $(1) file list, $(2) top, $(3) plusargs, $(4) seed
 define sim4_run
 	poppy sim -f $(1) --top $(2) --seed $(4) $(3)
+endef
+
+# Netlist of the whole block from X in the four-state simulator
+# $(1) netlist, $(2) log, $(3) plusargs
+define gate_reset_run
+	poppy sim -nospecify --timescale 1ns/1ps --seed 1 --top kur_top_gate_tb \
+		$(CELL_MODELS) $(MACRO_MODEL) rtl/kur_pkg.sv $(1) syn/gate/kur_top_gate_tb.sv \
+		$(3) > $(2) 2>&1
 endef
