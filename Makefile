@@ -13,7 +13,8 @@ TOP := kur_top
 TOP_LIST := rtl/kur_top.f
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP)
 
-.PHONY: all lint elab tb cases test coverage formal mutants model-selftest synth clean
+.PHONY: all lint elab tb cases test coverage formal mutants model-selftest synth clean \
+	synth-reduced gate-tb gate-top gate-reset
 
 all: lint elab test
 
@@ -77,8 +78,56 @@ mutants:
 model-selftest:
 	$(PYTHON) dv/model/selftest.py
 
+# Whole block at the slow corner, every unit built once with its ports
+SYNTH_KEEP := kur_regs kur_job kur_dma kur_stream kur_context kur_gram_chol \
+	kur_mac_array kur_trisolve kur_dispatch kur_tse kur_soft_output
 synth:
-	$(call synth_run,$(TOP),$(TOP_LIST),$(BUILD)/synth)
+	$(call synth_run,$(TOP),$(TOP_LIST),$(BUILD)/synth,$(SYNTH_KEEP),)
+
+# Gate-level runs of the whole block (not in CI). GATE_SIZE=reduced takes the
+# netlist with fewer engines from synth-reduced.
+GATE_SIZE ?= full
+GATE_CASE ?= ul_smoke
+GATE_DIR := $(BUILD)/gate/$(GATE_SIZE)
+ifeq ($(GATE_SIZE),reduced)
+GATE_NETLIST := $(BUILD)/synth_reduced/kur_top_reduced.v
+else
+GATE_NETLIST := $(BUILD)/synth/$(TOP).v
+endif
+GATE_PACKAGES := $(filter %_pkg.sv,$(RTL_SOURCES))
+
+synth-reduced:
+	$(call synth_run,kur_top_reduced,$(TOP_LIST),$(BUILD)/synth_reduced,$(SYNTH_KEEP) kur_top,syn/gate/kur_top_reduced.sv)
+
+# Top-level testbench on the netlist, with the kit's cell models
+gate-tb:
+	@test -s $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST)"; exit 1; }
+	@echo "gate: building the testbench on $(GATE_NETLIST)"
+	mkdir -p $(GATE_DIR)
+	$(VERILATOR_SIM) --x-assign unique --top-module $(TB_TOP) -Mdir $(GATE_DIR)/obj -o kur_tb \
+		$(GATE_PACKAGES) $(CELL_MODELS) $(MACRO_MODEL) $(GATE_NETLIST) -f $(TB_LIST) \
+		> $(GATE_DIR)/build.log 2>&1 || { tail -n 40 $(GATE_DIR)/build.log; exit 1; }
+
+# One case on the netlist; the testbench compares egress with the model's
+gate-top: cases
+	@test -x $(GATE_DIR)/obj/kur_tb || { echo "gate: no testbench, run make gate-tb"; exit 1; }
+	@echo "gate: $(GATE_CASE) on the $(GATE_SIZE) netlist"
+	$(GATE_DIR)/obj/kur_tb +case=$(BUILD)/cases/$(GATE_CASE) +verilator+rand+reset+2 \
+		> $(GATE_DIR)/$(GATE_CASE).log 2>&1; status=$$?; \
+		tail -n 3 $(GATE_DIR)/$(GATE_CASE).log; exit $$status
+
+# Netlist from X: control outputs known in reset and after it, and unknown
+# without it, so the check is seen to fail
+gate-reset:
+	@test -s $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST)"; exit 1; }
+	mkdir -p $(GATE_DIR)
+	@echo "gate: $(GATE_SIZE) netlist from X, reset applied"
+	$(call gate_reset_run,$(GATE_NETLIST),$(GATE_DIR)/reset.log,); \
+		status=$$?; tail -n 2 $(GATE_DIR)/reset.log; exit $$status
+	@echo "gate: $(GATE_SIZE) netlist from X, reset held off (must fail)"
+	$(call gate_reset_run,$(GATE_NETLIST),$(GATE_DIR)/no_reset.log,+no_reset); \
+		status=$$?; tail -n 2 $(GATE_DIR)/no_reset.log; \
+		grep -Eq "^[0-9]+ passed, [1-9][0-9]* failed" $(GATE_DIR)/no_reset.log && test $$status -ne 0
 
 clean:
 	rm -rf $(BUILD)
