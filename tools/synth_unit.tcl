@@ -3,7 +3,7 @@
 # gatesyn tools/synth_unit.tcl TOP FILE_LIST SDC OUT_DIR THREADS LIB...
 # OUT_DIR gets TOP.v, the reports, and in/ref.v with in/st for eqcheck.
 # SYNTH_KEEP names modules built once with their ports (the engine, for the
-# whole block); SYNTH_NO_REFERENCE=1 skips the reference.
+# whole block); SYNTH_NO_REFERENCE=1 skips the reference and the stages.
 
 lassign $argv top file_list sdc out_dir threads
 set libs [lrange $argv 5 end]
@@ -47,8 +47,13 @@ if {![info exists ::env(SYNTH_NO_REFERENCE)] || !$::env(SYNTH_NO_REFERENCE)} {
   write_reference -findings $out_dir/in/ref.found $out_dir/in/ref.v
 }
 
+# Stages serve only the equivalence check against the reference
 puts "synth_unit: synthesizing $top"
-synthesize -stages $out_dir/in/st
+if {[info exists ::env(SYNTH_NO_REFERENCE)] && $::env(SYNTH_NO_REFERENCE)} {
+  synthesize
+} else {
+  synthesize -stages $out_dir/in/st
+}
 write_netlist $out_dir/$top.v
 
 # Reports

@@ -48,3 +48,12 @@ define gate_reset_run
 		$(CELL_MODELS) $(MACRO_MODEL) rtl/kur_pkg.sv $(1) syn/gate/kur_top_gate_tb.sv \
 		$(3) > $(2) 2>&1
 endef
+
+# Top-level testbench on a netlist of the whole block, every register of the
+# netlist starting from a random two-state value
+# $(1) netlist, $(2) packages, $(3) case folder, $(4) log
+define gate_case_run
+	poppy sim -nospecify --timescale 1ns/1ps --seed 1 --top kur_tb \
+		--two-state=random:1 --two-state-module kur_top \
+		$(CELL_MODELS) $(MACRO_MODEL) $(2) $(1) -f dv/tb/tb.f +case=$(3) > $(4) 2>&1
+endef
