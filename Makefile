@@ -14,7 +14,7 @@ TOP_LIST := rtl/kur_top.f
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP)
 
 .PHONY: all lint elab tb cases test coverage formal mutants model-selftest synth clean \
-	synth-reduced gate-tb gate-top gate-reset
+	synth-reduced gate-top gate-reset
 
 all: lint elab test
 
@@ -99,22 +99,15 @@ GATE_PACKAGES := $(filter %_pkg.sv,$(RTL_SOURCES))
 synth-reduced:
 	$(call synth_run,kur_top_reduced,$(TOP_LIST),$(BUILD)/synth_reduced,$(SYNTH_KEEP) kur_top,syn/gate/kur_top_reduced.sv)
 
-# Top-level testbench on the netlist, with the kit's cell models
-gate-tb:
-	@test -s $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST)"; exit 1; }
-	@echo "gate: building the testbench on $(GATE_NETLIST)"
-	mkdir -p $(GATE_DIR)
-	$(VERILATOR_SIM) --x-assign unique --top-module $(TB_TOP) -Mdir $(GATE_DIR)/obj -o kur_tb \
-		$(GATE_PACKAGES) $(CELL_MODELS) $(MACRO_MODEL) $(GATE_NETLIST) -f $(TB_LIST) \
-		> $(GATE_DIR)/build.log 2>&1 || { tail -n 40 $(GATE_DIR)/build.log; exit 1; }
-
 # One case on the netlist; the testbench compares egress with the model's
-gate-top: cases
-	@test -x $(GATE_DIR)/obj/kur_tb || { echo "gate: no testbench, run make gate-tb"; exit 1; }
+gate-top:
+	@test -s $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST)"; exit 1; }
+	@test -d $(BUILD)/cases/$(GATE_CASE) || { echo "gate: no case $(GATE_CASE), run make cases"; exit 1; }
+	mkdir -p $(GATE_DIR)
 	@echo "gate: $(GATE_CASE) on the $(GATE_SIZE) netlist"
-	$(GATE_DIR)/obj/kur_tb +case=$(BUILD)/cases/$(GATE_CASE) +verilator+rand+reset+2 \
-		> $(GATE_DIR)/$(GATE_CASE).log 2>&1; status=$$?; \
-		tail -n 3 $(GATE_DIR)/$(GATE_CASE).log; exit $$status
+	$(call gate_case_run,$(GATE_NETLIST),$(GATE_PACKAGES),$(BUILD)/cases/$(GATE_CASE),$(GATE_DIR)/$(GATE_CASE).log); \
+		status=$$?; tail -n 4 $(GATE_DIR)/$(GATE_CASE).log; \
+		grep -Eq "^[1-9][0-9]* passed, 0 failed" $(GATE_DIR)/$(GATE_CASE).log && test $$status -eq 0
 
 # Netlist from X: control outputs known in reset and after it, and unknown
 # without it, so the check is seen to fail
