@@ -13,7 +13,8 @@ TOP := kur_top
 TOP_LIST := rtl/kur_top.f
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP)
 
-.PHONY: all lint elab tb cases test coverage formal mutants model-selftest synth clean
+.PHONY: all lint elab tb cases test coverage formal mutants model-selftest synth clean \
+	synth-reduced gate-top gate-reset
 
 all: lint elab test
 
@@ -77,8 +78,49 @@ mutants:
 model-selftest:
 	$(PYTHON) dv/model/selftest.py
 
+# Whole block at the slow corner, every unit built once with its ports
+SYNTH_KEEP := kur_regs kur_job kur_dma kur_stream kur_context kur_gram_chol \
+	kur_mac_array kur_trisolve kur_dispatch kur_tse kur_soft_output
 synth:
-	$(call synth_run,$(TOP),$(TOP_LIST),$(BUILD)/synth)
+	$(call synth_run,$(TOP),$(TOP_LIST),$(BUILD)/synth,$(SYNTH_KEEP),)
+
+# Gate-level runs of the whole block (not in CI). GATE_SIZE=reduced takes the
+# netlist with fewer engines from synth-reduced.
+GATE_SIZE ?= full
+GATE_CASE ?= ul_smoke
+GATE_DIR := $(BUILD)/gate/$(GATE_SIZE)
+ifeq ($(GATE_SIZE),reduced)
+GATE_NETLIST := $(BUILD)/synth_reduced/kur_top_reduced.v
+else
+GATE_NETLIST := $(BUILD)/synth/$(TOP).v
+endif
+GATE_PACKAGES := $(filter %_pkg.sv,$(RTL_SOURCES))
+
+synth-reduced:
+	$(call synth_run,kur_top_reduced,$(TOP_LIST),$(BUILD)/synth_reduced,$(SYNTH_KEEP) kur_top,syn/gate/kur_top_reduced.sv)
+
+# One case on the netlist; the testbench compares egress with the model's
+gate-top:
+	@test -s $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST)"; exit 1; }
+	@test -d $(BUILD)/cases/$(GATE_CASE) || { echo "gate: no case $(GATE_CASE), run make cases"; exit 1; }
+	mkdir -p $(GATE_DIR)
+	@echo "gate: $(GATE_CASE) on the $(GATE_SIZE) netlist"
+	$(call gate_case_run,$(GATE_NETLIST),$(GATE_PACKAGES),$(BUILD)/cases/$(GATE_CASE),$(GATE_DIR)/$(GATE_CASE).log); \
+		status=$$?; tail -n 4 $(GATE_DIR)/$(GATE_CASE).log; \
+		grep -Eq "^[1-9][0-9]* passed, 0 failed" $(GATE_DIR)/$(GATE_CASE).log && test $$status -eq 0
+
+# Netlist from X: control outputs known in reset and after it, and unknown
+# without it, so the check is seen to fail
+gate-reset:
+	@test -s $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST)"; exit 1; }
+	mkdir -p $(GATE_DIR)
+	@echo "gate: $(GATE_SIZE) netlist from X, reset applied"
+	$(call gate_reset_run,$(GATE_NETLIST),$(GATE_DIR)/reset.log,); \
+		status=$$?; tail -n 2 $(GATE_DIR)/reset.log; exit $$status
+	@echo "gate: $(GATE_SIZE) netlist from X, reset held off (must fail)"
+	$(call gate_reset_run,$(GATE_NETLIST),$(GATE_DIR)/no_reset.log,+no_reset); \
+		status=$$?; tail -n 2 $(GATE_DIR)/no_reset.log; \
+		grep -Eq "^[0-9]+ passed, [1-9][0-9]* failed" $(GATE_DIR)/no_reset.log && test $$status -ne 0
 
 clean:
 	rm -rf $(BUILD)
