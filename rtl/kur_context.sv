@@ -17,6 +17,7 @@ module kur_context
     input  logic                           job_start_i,
     input  logic                           job_active_i,
     input  logic         [    VecIdxW-1:0] job_stop_i,
+    input  logic         [    VecIdxW-1:0] job_fetch_limit_i,
     output logic                           chan_rd_req_valid_o,
     input  logic                           chan_rd_req_ready_i,
     output dma_rd_req_t                    chan_rd_req_o,
@@ -85,6 +86,7 @@ module kur_context
   logic [CtxW-1:0] alloc_ctx_q;
   logic [VecIdxW-1:0] local_stop_q;
   logic [VecIdxW:0] alloc_end;
+  logic alloc_due;
   logic alloc;
 
   logic fetch_busy_q;
@@ -99,9 +101,11 @@ module kur_context
   logic [CtxW-1:0] start_ptr_q;
   logic [CtxW-1:0] chol_ctx_q;
 
-  assign alloc = job_active_i && !fetch_busy_q && (state_q[alloc_ctx_q] == CtxFree) &&
-                 (alloc_first_q < job_i.vectors) && (alloc_first_q < job_stop_i) &&
-                 (alloc_first_q < local_stop_q);
+  // Channels below the fetch limit are fetched, which includes the channel at
+  // the stop while its code can still be beaten by a channel error
+  assign alloc_due = job_active_i && (alloc_first_q < job_i.vectors) &&
+                     (alloc_first_q < job_fetch_limit_i) && (alloc_first_q < local_stop_q);
+  assign alloc = alloc_due && !fetch_busy_q && (state_q[alloc_ctx_q] == CtxFree);
   assign alloc_end = {1'b0, alloc_first_q} + (VecIdxW + 1)'(job_i.group);
 
   assign beat = chan_rd_beat_valid_i;
@@ -218,12 +222,13 @@ module kur_context
     end
   end
 
-  // Forward broadcast beats one cycle later
+  // Forward broadcast beats one cycle later. A channel at or past the stop is
+  // factorized only for its error, so its rows are dropped.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bcast_valid_o <= 1'b0;
     end else begin
-      bcast_valid_o <= chol_row_valid_i && !job_start_i;
+      bcast_valid_o <= chol_row_valid_i && !job_start_i && (first_q[chol_row_i.ctx] < job_stop_i);
     end
   end
 
@@ -360,9 +365,11 @@ module kur_context
   // Idle
   // ---------------------------------------------------------------------------
 
+  // A channel still due for allocation keeps preprocessing busy, so a job does
+  // not close before the channel at its stop has been fetched
   always_comb begin
     idle_o = !fetch_busy_q && !gram_h_data_valid_o && !bank_h_data_valid_o && !err_valid_o &&
-             !bcast_valid_o;
+             !bcast_valid_o && !(alloc_due && !job_start_i);
     for (int ctx = 0; ctx < NumContexts; ctx++) begin
       if ((state_q[ctx] == CtxFetched) || (state_q[ctx] == CtxFactorizing)) begin
         idle_o = 1'b0;

@@ -41,6 +41,7 @@ module kur_job
     output logic job_abort_o,
     output code_e job_code_o,
     output logic [VecIdxW-1:0] job_stop_o,
+    output logic [VecIdxW-1:0] job_fetch_limit_o,
 
     // Error reports
     input logic chan_err_valid_i,
@@ -67,11 +68,13 @@ module kur_job
 );
 
   localparam int unsigned NumEvents = 4;
+  localparam int unsigned AbortEvent = 3;
   localparam logic [3:0] NoErrorRank = 4'hF;
   localparam logic [RingIdxW-1:0] MinRingSize = 2;
 
   typedef enum logic [2:0] {
     FetchIdle,
+    FetchAddress,
     FetchRequest,
     FetchBeats,
     FetchCheck,
@@ -82,6 +85,7 @@ module kur_job
     JobIdle,
     JobRun,
     JobRecord,
+    JobCplAddress,
     JobCplRequest,
     JobCplResponse
   } job_state_e;
@@ -92,6 +96,7 @@ module kur_job
     logic [VecIdxW-1:0] stop;
     code_e code;
     logic [VecIdxW-1:0] fault;
+    logic [VecIdxW-1:0] fetch_limit;
   } candidate_t;
 
   fetch_state_e fetch_state_q;
@@ -142,14 +147,19 @@ module kur_job
     end else begin
       desc_advance_q <= 1'b0;
       unique case (fetch_state_q)
+        // Take the slot offset first and add the base in the next cycle, to keep
+        // the 64-bit add away from the register unit's outputs
         FetchIdle: begin
           if (fetch_go) begin
-            desc_addr_q <= regs_to_job_i.desc_base +
-                           {{(AxiAddrW - RingIdxW - DescShift) {1'b0}},
-                            regs_to_job_i.desc_head,
-                            {DescShift{1'b0}}};
-            fetch_state_q <= FetchRequest;
+            desc_addr_q <= {
+              {(AxiAddrW - RingIdxW - DescShift) {1'b0}}, regs_to_job_i.desc_head, {DescShift{1'b0}}
+            };
+            fetch_state_q <= FetchAddress;
           end
+        end
+        FetchAddress: begin
+          desc_addr_q   <= regs_to_job_i.desc_base + desc_addr_q;
+          fetch_state_q <= FetchRequest;
         end
         FetchRequest: begin
           if (desc_rd_req_ready_i) begin
@@ -237,47 +247,80 @@ module kur_job
   logic start_q;
   logic active_q;
   logic abort_q;
+  logic abort_pending_q;
   logic frozen_q;
   logic kept_q;
   code_e code_q;
   logic [VecIdxW-1:0] stop_q;
   logic [VecIdxW-1:0] fault_q;
+  logic [VecIdxW-1:0] fetch_limit_q;
 
+  logic running;
   logic open;
+  logic tie_open;
   logic abort_hit;
+  logic abort_first;
   candidate_t [NumEvents-1:0] candidate;
+  logic [NumEvents-1:0] live;
   logic [VecIdxW+3:0] kept_key;
   logic [NumEvents-1:0] below_kept;
   logic [NumEvents-1:0] wins;
   logic [VecIdxW-1:0] winner_stop;
   code_e winner_code;
   logic [VecIdxW-1:0] winner_fault;
+  logic [VecIdxW-1:0] winner_fetch_limit;
 
   // Events count only while the job runs and its code is not frozen
-  assign open = (job_state_q == JobRun) && !frozen_q && !egress_commit_i;
+  assign running = (job_state_q == JobRun);
+  assign open = running && !frozen_q && !egress_commit_i;
   assign abort_hit = open && regs_to_job_i.abort_valid &&
                      (regs_to_job_i.abort_seq == job_q.seq[AbortSeqW-1:0]);
 
+  // A channel error may still take a tie from a code above 4 after the error
+  // beat, because the frame ends the same way for every failing code
+  assign tie_open = running && kept_q && (code_q > CodePivot);
+
+  // Fetch one channel past a stop whose code a channel error can still beat
+  function automatic logic [VecIdxW-1:0] fetch_limit_of(logic [VecIdxW-1:0] stop, code_e code,
+                                                        logic [VecIdxW-1:0] vectors);
+    return ((code > CodePivot) && (stop != vectors)) ? stop + 1'b1 : stop;
+  endfunction
+
+  // The abort is merged a cycle after it takes effect, from the registered
+  // admitted count. Admission is held in that cycle by job_stop_o.
   always_comb begin
     candidate[0] = '{
         valid: chan_err_valid_i,
         stop: chan_err_i.stop,
         code: chan_err_i.code,
-        fault: chan_err_i.fault
+        fault: chan_err_i.fault,
+        fetch_limit: chan_err_i.stop
     };
     candidate[1] = '{
         valid: pivot_err_valid_i,
         stop: pivot_err_i.stop,
         code: pivot_err_i.code,
-        fault: pivot_err_i.fault
+        fault: pivot_err_i.fault,
+        fetch_limit: pivot_err_i.stop
     };
     candidate[2] = '{
         valid: stream_err_valid_i,
         stop: stream_err_i.stop,
         code: stream_err_i.code,
-        fault: stream_err_i.fault
+        fault: stream_err_i.fault,
+        fetch_limit: fetch_limit_of(stream_err_i.stop, stream_err_i.code, job_q.vectors)
     };
-    candidate[3] = '{valid: abort_hit, stop: vectors_admitted_i, code: CodeAborted, fault: '0};
+    candidate[AbortEvent] = '{
+        valid: abort_pending_q,
+        stop: vectors_admitted_i,
+        code: CodeAborted,
+        fault: '0,
+        fetch_limit: fetch_limit_of(vectors_admitted_i, CodeAborted, job_q.vectors)
+    };
+    live[0] = candidate[0].valid && (open || (tie_open && (candidate[0].stop == stop_q)));
+    live[1] = candidate[1].valid && (open || (tie_open && (candidate[1].stop == stop_q)));
+    live[2] = candidate[2].valid && open;
+    live[AbortEvent] = candidate[AbortEvent].valid;
   end
 
   assign kept_key = {stop_q, kept_q ? code_q : NoErrorRank};
@@ -285,10 +328,10 @@ module kur_job
   // Compare every pair at once so the choice is one comparator deep
   always_comb begin
     for (int unsigned i = 0; i < NumEvents; i++) begin
-      below_kept[i] = candidate[i].valid && ({candidate[i].stop, candidate[i].code} < kept_key);
-      wins[i] = below_kept[i] && open;
+      below_kept[i] = live[i] && ({candidate[i].stop, candidate[i].code} < kept_key);
+      wins[i] = below_kept[i];
       for (int unsigned j = 0; j < NumEvents; j++) begin
-        if (j != i && candidate[j].valid) begin
+        if (j != i && live[j]) begin
           if (j < i) begin
             if ({candidate[j].stop, candidate[j].code} <= {candidate[i].stop, candidate[i].code})
               wins[i] = 1'b0;
@@ -302,17 +345,23 @@ module kur_job
   end
 
   always_comb begin
-    winner_stop  = '0;
-    winner_code  = CodeOk;
+    winner_stop = '0;
+    winner_code = CodeOk;
     winner_fault = '0;
+    winner_fetch_limit = '0;
     for (int unsigned i = 0; i < NumEvents; i++) begin
       if (wins[i]) begin
-        winner_stop  = candidate[i].stop;
-        winner_code  = candidate[i].code;
+        winner_stop = candidate[i].stop;
+        winner_code = candidate[i].code;
         winner_fault = candidate[i].fault;
+        winner_fetch_limit = candidate[i].fetch_limit;
       end
     end
   end
+
+  // The admitted count never exceeds the kept stop, so the abort is first
+  // unless a kept error sits exactly at the count
+  assign abort_first = abort_pending_q && !(kept_q && (stop_q == vectors_admitted_i));
 
   // ---------------------------------------------------------------------------
   // Job sequence
@@ -348,16 +397,19 @@ module kur_job
       start_q <= 1'b0;
       active_q <= 1'b0;
       abort_q <= 1'b0;
+      abort_pending_q <= 1'b0;
       frozen_q <= 1'b0;
       kept_q <= 1'b0;
       code_q <= CodeOk;
       stop_q <= '0;
       fault_q <= '0;
+      fetch_limit_q <= '0;
       done_seen_q <= 1'b0;
       emitted_q <= '0;
       cpl_addr_q <= '0;
     end else begin
       start_q <= 1'b0;
+      abort_pending_q <= abort_hit;
 
       unique case (job_state_q)
         JobIdle: begin
@@ -372,15 +424,17 @@ module kur_job
             code_q <= fetched_code_q;
             kept_q <= (fetched_code_q != CodeOk);
             stop_q <= (fetched_code_q != CodeOk) ? '0 : fetched_job.vectors;
+            fetch_limit_q <= (fetched_code_q != CodeOk) ? '0 : fetched_job.vectors;
             job_state_q <= JobRun;
           end
         end
         JobRun: begin
           if (wins != '0) begin
-            kept_q  <= 1'b1;
-            code_q  <= winner_code;
-            stop_q  <= winner_stop;
+            kept_q <= 1'b1;
+            code_q <= winner_code;
+            stop_q <= winner_stop;
             fault_q <= winner_fault;
+            fetch_limit_q <= winner_fetch_limit;
           end
           if (abort_hit) begin
             abort_q <= 1'b1;
@@ -396,14 +450,18 @@ module kur_job
             job_state_q <= JobRecord;
           end
         end
+        // Add the ring base a cycle after the slot offset, as for descriptors
         JobRecord: begin
           if (!cpl_ring_full) begin
-            cpl_addr_q <= regs_to_job_i.cpl_base +
-                          {{(AxiAddrW - RingIdxW - CplShift) {1'b0}},
-                           regs_to_job_i.cpl_tail,
-                           {CplShift{1'b0}}};
-            job_state_q <= JobCplRequest;
+            cpl_addr_q <= {
+              {(AxiAddrW - RingIdxW - CplShift) {1'b0}}, regs_to_job_i.cpl_tail, {CplShift{1'b0}}
+            };
+            job_state_q <= JobCplAddress;
           end
+        end
+        JobCplAddress: begin
+          cpl_addr_q  <= regs_to_job_i.cpl_base + cpl_addr_q;
+          job_state_q <= JobCplRequest;
         end
         JobCplRequest: begin
           if (cpl_wr_req_ready_i) begin
@@ -475,8 +533,13 @@ module kur_job
   assign job_start_o = start_q;
   assign job_active_o = active_q;
   assign job_abort_o = abort_q;
-  assign job_code_o = code_q;
-  assign job_stop_o = stop_q;
+
+  // Show a pending abort at once, so no vector is admitted in its merge cycle
+  // and no frame ends with the old code. The admitted count never exceeds the
+  // kept stop, so the count is the stop whichever code wins.
+  assign job_stop_o = abort_pending_q ? vectors_admitted_i : stop_q;
+  assign job_code_o = abort_first ? CodeAborted : code_q;
+  assign job_fetch_limit_o = abort_first ? candidate[AbortEvent].fetch_limit : fetch_limit_q;
 
   always_comb begin
     job_to_regs_o = '0;
@@ -498,12 +561,12 @@ module kur_job
 `ifndef SYNTHESIS
   logic desc_stall;
   logic cpl_stall;
-  logic running;
+  logic settled;
   logic stream_code_ok;
 
   assign desc_stall = desc_rd_req_valid_o && !desc_rd_req_ready_i;
   assign cpl_stall = cpl_wr_req_valid_o && !cpl_wr_req_ready_i;
-  assign running = job_active_o && !job_start_o;
+  assign settled = job_active_o && !job_start_o;
   assign stream_code_ok = stream_err_i.code inside {CodeStreamTag, CodeStreamShort, CodeStreamLong};
 
   default clocking cb @(posedge clk_i);
@@ -530,17 +593,30 @@ module kur_job
   assert property (job_start_o |-> !$past(job_active_o) && job_active_o)
   else $error("kur_job: job started while another was active");
 
-  assert property (running |-> $stable(job_o))
+  assert property (settled |-> $stable(job_o))
   else $error("kur_job: job constants changed during the job");
 
-  // Stop position only falls, and neither code nor stop moves once frozen
-  assert property (running |-> job_stop_o <= $past(job_stop_o))
+  // Stop position and fetch limit only fall; once frozen, only a channel
+  // error tying at the stop changes the code
+  assert property (settled |-> job_stop_o <= $past(job_stop_o))
   else $error("kur_job: stop position increased within a job");
+
+  assert property (settled |-> job_fetch_limit_o <= $past(job_fetch_limit_o))
+  else $error("kur_job: fetch limit increased within a job");
 
   assert property (job_active_o |-> job_stop_o <= job_o.vectors)
   else $error("kur_job: stop position past the vector count");
 
-  assert property (job_active_o && frozen_q |=> !job_active_o || $stable({job_code_o, job_stop_o}))
+  assert property (job_active_o |->
+                   (job_fetch_limit_o == job_stop_o) ||
+                   ((job_fetch_limit_o == job_stop_o + 1'b1) && (job_code_o > CodePivot)))
+  else $error("kur_job: fetch limit other than the stop or one past it");
+
+  assert property (job_active_o && frozen_q |=> !job_active_o || $stable(
+      job_stop_o
+  ) && ($stable(
+      job_code_o
+  ) || job_code_o inside {CodeChanReadError, CodePivot}))
   else $error("kur_job: code or stop changed after the last beat was presented");
 
   assert property (job_abort_o |=> job_abort_o || !job_active_o)
@@ -556,12 +632,22 @@ module kur_job
   assert property (stream_err_valid_i |-> stream_code_ok)
   else $error("kur_job: stream error with another code");
 
-  // The stream counts read zero in the start cycle
-  assert property (job_start_o |-> vectors_admitted_i == '0 && vectors_emitted_i == '0)
-  else $error("kur_job: admitted or emitted count not cleared at the job start");
+  // The admitted count is registered and clears after the start cycle; the
+  // emitted count reads zero in it
+  assert property (job_start_o |=> vectors_admitted_i == '0)
+  else $error("kur_job: admitted count not cleared at the job start");
 
-  // The stream counts an admission in the cycle it is decided, so the stop
-  // taken from the count by an abort never falls below the admitted vectors
+  assert property (job_start_o |-> vectors_emitted_i == '0)
+  else $error("kur_job: emitted count not cleared at the job start");
+
+  // No vector is admitted while an abort is merged, so the stop taken from
+  // the count never falls below the admitted vectors
+  assert property (abort_pending_q |-> abort_first == below_kept[AbortEvent])
+  else $error("kur_job: abort order differs from the candidate compare");
+
+  assert property (abort_pending_q |=> $stable(vectors_admitted_i))
+  else $error("kur_job: vector admitted while an abort was merged");
+
   assert property (job_state_q == JobRun && !job_start_o |-> vectors_admitted_i <= job_stop_o)
   else $error("kur_job: a vector at or past the stop position was admitted");
 

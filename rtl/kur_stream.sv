@@ -109,8 +109,7 @@ module kur_stream
       .vec_valid_o(vec_valid_o),
       .vec_ready_i(vec_ready_i),
       .vec_o(vec_o),
-      .admitted_o(admitted),
-      .vectors_admitted_o(vectors_admitted_o)
+      .admitted_o(admitted)
   );
 
   kur_stream_egress #(
@@ -135,6 +134,8 @@ module kur_stream
       .egress_done_o(egress_done_o),
       .vectors_emitted_o(vectors_emitted_o)
   );
+
+  assign vectors_admitted_o = admitted;
 
 `ifndef SYNTHESIS
   initial

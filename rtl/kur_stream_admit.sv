@@ -34,8 +34,7 @@ module kur_stream_admit
     output logic vec_valid_o,
     input logic vec_ready_i,
     output vec_beat_t vec_o,
-    output logic [VecIdxW-1:0] admitted_o,
-    output logic [VecIdxW-1:0] vectors_admitted_o
+    output logic [VecIdxW-1:0] admitted_o
 );
 
   typedef enum logic [1:0] {
@@ -267,18 +266,6 @@ module kur_stream_admit
   assign admit_valid_o = admit;
   assign admit_ctx_o = ctx;
   assign admitted_o = vector_q;
-
-  // The count includes an admission in this cycle and reads zero in the start
-  // cycle, so an abort seen in the same cycle stops exactly behind it
-  always_comb begin
-    if (job_start_i) begin
-      vectors_admitted_o = '0;
-    end else if (admit) begin
-      vectors_admitted_o = vector_plus_one;
-    end else begin
-      vectors_admitted_o = vector_q;
-    end
-  end
 
   assign err_valid_o = err_valid_q;
   assign err_o = err_q;

@@ -41,7 +41,7 @@ module kur_stream_egress
   logic [VecIdxW-1:0] taken_q;
   logic [VecIdxW-1:0] last_vector_q;
   logic [VecIdxW-1:0] emitted_q;
-  logic [VecIdxW-1:0] emitted_plus_one;
+  logic [VecIdxW-1:0] emitted_plus_one_q;
   logic code_ok;
   logic drained;
   logic push_data;
@@ -119,6 +119,7 @@ module kur_stream_egress
       taken_q <= '0;
       last_vector_q <= '0;
       emitted_q <= '0;
+      emitted_plus_one_q <= VecIdxW'(1);
     end else if (job_start_i) begin
       open_q <= 1'b1;
       error_queued_q <= 1'b0;
@@ -126,6 +127,7 @@ module kur_stream_egress
       taken_q <= '0;
       last_vector_q <= job_vectors_i - 1'b1;
       emitted_q <= '0;
+      emitted_plus_one_q <= VecIdxW'(1);
     end else begin
       if (egress_done_o) begin
         open_q <= 1'b0;
@@ -140,18 +142,20 @@ module kur_stream_egress
         taken_q <= taken_q + 1'b1;
       end
       if (accept && head.vector_last) begin
-        emitted_q <= emitted_plus_one;
+        emitted_q <= emitted_plus_one_q;
+        emitted_plus_one_q <= emitted_plus_one_q + 1'b1;
       end
     end
   end
 
-  // The count includes a vector whose last beat leaves in this cycle
-  assign emitted_plus_one = emitted_q + 1'b1;
+  // The count includes a vector whose last beat leaves in this cycle. The
+  // next count is kept in its own register, so the output is one mux behind
+  // TREADY.
   always_comb begin
     if (job_start_i) begin
       vectors_emitted_o = '0;
     end else if (accept && head.vector_last) begin
-      vectors_emitted_o = emitted_plus_one;
+      vectors_emitted_o = emitted_plus_one_q;
     end else begin
       vectors_emitted_o = emitted_q;
     end
@@ -207,6 +211,9 @@ module kur_stream_egress
 
   assert property (push_data |-> taken_q < admitted_i)
   else $error("kur_stream_egress: beat of a vector that was never admitted");
+
+  assert property (emitted_plus_one_q == emitted_q + 1'b1)
+  else $error("kur_stream_egress: next emitted count out of step");
 `endif
 
 endmodule

@@ -37,6 +37,7 @@ module kur_stream_ingress
   logic [AddrW-1:0] wr_addr_q;
   logic [AddrW-1:0] rd_addr_q;
   logic [AddrW-1:0] rd_addr_next;
+  logic [Depth-1:0] head_select_q;
   logic [CountW-1:0] count_q;
   logic [CountW-1:0] count_next;
   logic ready_q;
@@ -79,6 +80,17 @@ module kur_stream_ingress
     end
   end
 
+  // Keep the read position one-hot as well, so the head and next side fields
+  // are AND-OR selected and the admission decision is not held up by a wide
+  // address decode
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_select_q <= Depth'(1);
+    end else if (pop_i) begin
+      head_select_q <= {head_select_q[Depth-2:0], head_select_q[Depth-1]};
+    end
+  end
+
   // Side fields need no reset: a beat is looked at only while it is buffered
   always_ff @(posedge clk_i) begin
     if (push) begin
@@ -86,8 +98,17 @@ module kur_stream_ingress
     end
   end
 
-  assign head_side = side_q[rd_addr_q];
-  assign next_side = side_q[rd_addr_next];
+  always_comb begin
+    head_side = '0;
+    next_side = '0;
+    for (int entry = 0; entry < Depth; entry++) begin
+      if (head_select_q[entry]) begin
+        head_side = head_side | side_q[entry];
+        next_side = next_side | side_q[(entry+1)%Depth];
+      end
+    end
+  end
+
   assign head_last_o = head_side.last;
   assign head_user_o = head_side.user;
   assign next_last_o = next_side.last;
@@ -123,6 +144,9 @@ module kur_stream_ingress
   // Occupancy stays within the buffer
   assert property (count_q <= FullCount)
   else $error("kur_stream_ingress: occupancy above depth");
+
+  assert property ($onehot(head_select_q) && head_select_q[rd_addr_q])
+  else $error("kur_stream_ingress: one-hot read position out of step");
 
   assert property (pop_i |-> count_q != '0)
   else $error("kur_stream_ingress: pop from an empty buffer");

@@ -30,7 +30,7 @@ module kur_top
   logic rst_n;
 
   kur_reset_sync u_reset_sync (
-      .clk_i(clk_i),
+      .clk_i (clk_i),
       .rst_ni(rst_ni),
       .rst_no(rst_n)
   );
@@ -48,6 +48,7 @@ module kur_top
   logic job_abort;
   code_e job_code;
   logic [VecIdxW-1:0] job_stop;
+  logic [VecIdxW-1:0] job_fetch_limit;
 
   logic desc_rd_req_valid;
   logic desc_rd_req_ready;
@@ -127,6 +128,7 @@ module kur_top
       .job_abort_o(job_abort),
       .job_code_o(job_code),
       .job_stop_o(job_stop),
+      .job_fetch_limit_o(job_fetch_limit),
       .chan_err_valid_i(chan_err_valid),
       .chan_err_i(chan_err),
       .pivot_err_valid_i(pivot_err_valid),
@@ -271,6 +273,7 @@ module kur_top
       .job_start_i(job_start),
       .job_active_i(job_active),
       .job_stop_i(job_stop),
+      .job_fetch_limit_i(job_fetch_limit),
       .chan_rd_req_valid_o(chan_rd_req_valid),
       .chan_rd_req_ready_i(chan_rd_req_ready),
       .chan_rd_req_o(chan_rd_req),
@@ -315,7 +318,7 @@ module kur_top
       .rst_ni(rst_n),
       .job_i(job),
       .job_start_i(job_start),
-      .job_stop_i(job_stop),
+      .job_stop_i(job_fetch_limit),
       .start_valid_i(chol_start_valid),
       .start_ready_o(chol_start_ready),
       .start_ctx_i(chol_start_ctx),

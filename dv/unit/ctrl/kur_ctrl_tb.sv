@@ -49,6 +49,7 @@ module kur_ctrl_tb;
   logic job_abort;
   kur_pkg::code_e job_code;
   logic [kur_pkg::VecIdxW-1:0] job_stop;
+  logic [kur_pkg::VecIdxW-1:0] job_fetch_limit;
 
   logic desc_rd_req_valid;
   logic desc_rd_req_ready;
@@ -114,6 +115,7 @@ module kur_ctrl_tb;
       .job_abort_o(job_abort),
       .job_code_o(job_code),
       .job_stop_o(job_stop),
+      .job_fetch_limit_o(job_fetch_limit),
       .chan_err_valid_i(chan_err_valid),
       .chan_err_i(chan_err),
       .pivot_err_valid_i(pivot_err_valid),
@@ -224,8 +226,9 @@ module kur_ctrl_tb;
   endfunction
 
   assign admit = (stub_state == StubRun) && admit_roll && (admitted_q < job_stop);
-  // Both counts read zero in the start cycle, as the stream unit gives them
-  assign vectors_admitted = job_start ? '0 : kur_pkg::VecIdxW'(admitted_q + 32'(admit));
+  // As the stream unit gives them, the admitted count is registered and the
+  // emitted count reads zero in the start cycle
+  assign vectors_admitted = kur_pkg::VecIdxW'(admitted_q);
   assign vectors_emitted = job_start ? '0 : kur_pkg::VecIdxW'(emitted_q);
 
   // Raise the planned events that fall due in this step
@@ -400,6 +403,7 @@ module kur_ctrl_tb;
     bit abort_seen;
     bit abort_high_at_commit;
     int unsigned stop_at_commit;
+    int unsigned fetch_limit_at_close;
     int unsigned emitted;
     longint unsigned nodes;
     longint unsigned saturated;
@@ -478,6 +482,7 @@ module kur_ctrl_tb;
         end
         if (cpl_wr_rsp_valid) begin
           observed[$].close_cycle = cycle;
+          observed[$].fetch_limit_at_close = 32'(job_fetch_limit);
           observed[$].emitted = emitted_q;
           observed[$].nodes = stub_nodes;
           observed[$].saturated = stub_saturated;
@@ -525,7 +530,8 @@ module kur_ctrl_tb;
     end
     read_data = apb_rsp.prdata;
     error = apb_rsp.pslverr;
-    if (write && address == Abort) abort_writes.push_back('{cycle, data, 32'(vectors_admitted)});
+    // The stop of an abort counts the vectors admitted up to its own cycle
+    if (write && address == Abort) abort_writes.push_back('{cycle, data, admitted_q + 32'(admit)});
     @(posedge clk);
     apb_req <= '0;
   endtask
@@ -673,6 +679,15 @@ module kur_ctrl_tb;
         end
       end
     end
+
+    // After the last beat, a channel error still takes a tie from a code above 4
+    foreach (seen.events[e]) begin
+      if (seen.events[e].cycle >= seen.commit_cycle && seen.events[e].source != SourceStream &&
+          kept && code > CodePivot && seen.events[e].stop == stop) begin
+        code  = seen.events[e].code;
+        fault = seen.events[e].fault;
+      end
+    end
   endtask
 
   // Check one job's start and its completion record
@@ -695,6 +710,9 @@ module kur_ctrl_tb;
     check_eq(record.fault, fault, $sformatf("job %0d fault", index));
     check_eq(record.emitted, seen.emitted, $sformatf("job %0d emitted", index));
     check_eq(seen.stop_at_commit, stop, $sformatf("job %0d stop position", index));
+    check_eq(seen.fetch_limit_at_close,
+             (code > CodePivot && stop != (entry.desc.vectors & 24'hFF_FFFF)) ? stop + 1 : stop,
+             $sformatf("job %0d fetch limit", index));
     if (code != CodeAborted) check_eq(seen.emitted, stop, $sformatf("job %0d emitted", index));
     else check(seen.emitted <= stop, $sformatf("job %0d emitted past its abort stop", index));
     check_eq(record.nodes, 32'(seen.nodes), $sformatf("job %0d nodes", index));

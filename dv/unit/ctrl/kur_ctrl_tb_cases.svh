@@ -645,7 +645,7 @@ endtask
 task automatic case_error_keeping();
   plan_t value;
   start_case("error keeping");
-  setup_rings(16, 16);
+  setup_rings(32, 32);
 
   value = default_plan();
   add_event(value, SourceChan, CodeChanReadError, 16, 2, 0, 2);
@@ -707,6 +707,29 @@ task automatic case_error_keeping();
   value = default_plan();
   add_event(value, SourceStream, CodeStreamShort, 20, 20, 0, 2);
   add_event(value, SourceStream, CodeStreamLong, 20, 20, 0, 4);
+  plans.push_back(value);
+
+  // A channel error at the stop of a stream error replaces its code after the
+  // error beat; one at another stop, or against a channel code, does not
+  value = default_plan();
+  add_event(value, SourceStream, CodeStreamShort, 8, 8, 0, 1);
+  add_event(value, SourceChan, CodeChanReadError, 8, 1, 1, 1);
+  plans.push_back(value);
+
+  value = default_plan();
+  value.admit_percent = 0;
+  add_event(value, SourceStream, CodeStreamTag, 0, 0, 0, 0);
+  add_event(value, SourcePivot, CodePivot, 0, 0, 1, 0);
+  plans.push_back(value);
+
+  value = default_plan();
+  add_event(value, SourceStream, CodeStreamShort, 8, 8, 0, 1);
+  add_event(value, SourcePivot, CodePivot, 16, 2, 1, 1);
+  plans.push_back(value);
+
+  value = default_plan();
+  add_event(value, SourceChan, CodeChanReadError, 8, 1, 0, 1);
+  add_event(value, SourcePivot, CodePivot, 8, 1, 1, 1);
   plans.push_back(value);
 
   for (int unsigned j = 0; j < plans.size(); j++) begin
@@ -781,6 +804,22 @@ task automatic case_abort();
   run_to_idle();
   check_eq(unpack_record(u_dma.peek(CplRingBase + 96)).code, CodePivot,
            "abort after a stop-0 error");
+
+  // A channel error at the stop of an abort replaces its code
+  value = default_plan();
+  value.admit_percent = 0;
+  add_event(value, SourceChan, CodeChanReadError, 0, 0, 0, 30);
+  value.min_cycles = 60;
+  plans.push_back(value);
+  desc = default_desc(16'h1104);
+  post(desc);
+  doorbell();
+  wait_for(job_active);
+  repeat (10) @(posedge clk);
+  write_reg(Abort, 32'h8000_0004);
+  run_to_idle();
+  check_eq(unpack_record(u_dma.peek(CplRingBase + 128)).code, CodeChanReadError,
+           "channel error at the stop of an abort");
 
   // Sweep the abort across the cycle in which the last beat is presented
   for (int offset = -3; offset <= 2; offset++) begin

@@ -62,6 +62,7 @@ module tb_context;
       .job_start_i(job_start),
       .job_active_i(job_active),
       .job_stop_i(job_stop),
+      .job_fetch_limit_i(job_stop),
       .chan_rd_req_valid_o(req_valid),
       .chan_rd_req_ready_i(req_ready),
       .chan_rd_req_o(req),

@@ -80,6 +80,10 @@ module kur_stream_tb;
   logic job_active;
   code_e job_code;
   logic [VecIdxW-1:0] job_stop;
+  code_e job_code_q;
+  logic [VecIdxW-1:0] job_stop_q;
+  bit abort_pending;
+  logic abort_first;
   logic err_valid;
   err_evt_t err;
   ctx_status_t [NumContexts-1:0] ctx_status;
@@ -400,6 +404,12 @@ module kur_stream_tb;
   bit kept;
   bit frozen;
   bit aborted;
+
+  // As the job unit does, merge an abort a cycle after it takes effect, and
+  // show it at once from the registered admitted count
+  assign abort_first = abort_pending && !(kept && (job_stop_q == vectors_admitted));
+  assign job_stop = abort_pending ? vectors_admitted : job_stop_q;
+  assign job_code = abort_first ? CodeAborted : job_code_q;
   int unsigned commits;
   int unsigned frames;
   logic chan_err_valid;
@@ -440,13 +450,15 @@ module kur_stream_tb;
       job_start <= 1'b0;
       job_active <= 1'b0;
       job <= '0;
-      job_code <= CodeOk;
-      job_stop <= '0;
+      job_code_q <= CodeOk;
+      job_stop_q <= '0;
       kept <= 1'b0;
       frozen <= 1'b0;
       aborted <= 1'b0;
+      abort_pending <= 1'b0;
     end else begin
       job_start <= 1'b0;
+      abort_pending <= 1'b0;
       case (job_state)
         0: begin
           if (job_index < jobs.size() && start_wait < jobs[job_index].start_delay) begin
@@ -462,8 +474,8 @@ module kur_stream_tb;
             job.group <= 16'(entry.group);
             job_start <= 1'b1;
             job_active <= 1'b1;
-            job_code <= entry.malformed ? CodeMalformed : CodeOk;
-            job_stop <= entry.malformed ? '0 : VecIdxW'(entry.vectors);
+            job_code_q <= entry.malformed ? CodeMalformed : CodeOk;
+            job_stop_q <= entry.malformed ? '0 : VecIdxW'(entry.vectors);
             kept <= entry.malformed;
             frozen <= 1'b0;
             aborted <= 1'b0;
@@ -474,7 +486,9 @@ module kur_stream_tb;
         end
         1: begin
           automatic bit open = !frozen && !egress_commit;
-          automatic logic [VecIdxW+3:0] best = key(job_stop, kept ? job_code : CodeRankNone);
+          automatic int unsigned admitted_now =
+              job_start ? 0 : 32'(vectors_admitted) + 32'(admit_valid);
+          automatic logic [VecIdxW+3:0] best = key(job_stop_q, kept ? job_code_q : CodeRankNone);
           automatic bit take = 1'b0;
           automatic err_evt_t winner;
           automatic tb_job_t entry = jobs[job_index];
@@ -482,30 +496,32 @@ module kur_stream_tb;
             stream_err_seen <= 1'b1;
             stream_err_last <= err;
           end
-          if (err_delayed[0].valid && key(
+          if (open && err_delayed[0].valid && key(
                   err_delayed[0].event_value.stop, err_delayed[0].event_value.code
               ) < best) begin
             best   = key(err_delayed[0].event_value.stop, err_delayed[0].event_value.code);
             winner = err_delayed[0].event_value;
             take   = 1'b1;
           end
-          if (chan_err_valid && key(chan_err.stop, chan_err.code) < best) begin
+          if (open && chan_err_valid && key(chan_err.stop, chan_err.code) < best) begin
             best   = key(chan_err.stop, chan_err.code);
             winner = chan_err;
             take   = 1'b1;
           end
-          if (entry.abort_at >= 0 && !aborted && vectors_admitted >= entry.abort_at && open) begin
+          // The abort stops behind the vectors admitted up to its own cycle
+          if (entry.abort_at >= 0 && !aborted && open && (admitted_now >= entry.abort_at)) begin
             aborted <= 1'b1;
-            $display("[%0d] abort job %0d at %0d admitted", cycle, entry.seq, vectors_admitted);
-            if (key(vectors_admitted, CodeAborted) < best) begin
-              best   = key(vectors_admitted, CodeAborted);
-              winner = '{code: CodeAborted, stop: vectors_admitted, fault: '0};
-              take   = 1'b1;
-            end
+            abort_pending <= 1'b1;
+            $display("[%0d] abort job %0d at %0d admitted", cycle, entry.seq, admitted_now);
           end
-          if (take && open) begin
-            job_code <= winner.code;
-            job_stop <= winner.stop;
+          if (abort_pending && key(vectors_admitted, CodeAborted) < best) begin
+            best   = key(vectors_admitted, CodeAborted);
+            winner = '{code: CodeAborted, stop: vectors_admitted, fault: '0};
+            take   = 1'b1;
+          end
+          if (take) begin
+            job_code_q <= winner.code;
+            job_stop_q <= winner.stop;
             kept <= 1'b1;
           end
           if (egress_commit) begin
@@ -689,7 +705,7 @@ module kur_stream_tb;
               ctx_status[slot].failed
               ));
       end
-      if (vectors_admitted != VecIdxW'(admit_count + 1)) begin
+      if (vectors_admitted != VecIdxW'(admit_count)) begin
         error($sformatf(
               "admitted count %0d in the cycle of admission %0d", vectors_admitted, admit_count + 1
               ));
