@@ -699,7 +699,9 @@ because a presented beat cannot be withdrawn. The one exception is the tie
 described in `Errors`_, in which a channel read or pivot error still replaces
 a kept code above 4 at the same stop position. An abort that takes effect records
 code 8 with the stop position at the number of vectors admitted so far,
-unless an error with a smaller stop position is already kept.
+including a vector admitted in the cycle of the write, unless an error with a
+smaller stop position, or with the same stop position and a lower code, is
+kept.
 
 After an abort that takes effect, whether or not it records code 8, every
 vector already admitted is still emitted, but its search ends at its next
