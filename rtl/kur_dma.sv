@@ -413,16 +413,16 @@ module kur_dma
     assert (MaxReads >= 1 && MaxReads < (1 << ReadCountW))
     else $fatal(1, "kur_dma: bad read limit");
 
-  // Nothing starts in reset or in the first cycle after it. The first clock
-  // edge in reset is skipped, as a reset that is already low at time zero
-  // reaches the flops in simulation only at that edge.
-  // verilator lint_off PROCASSINIT
-  // Simulation-only flag, so its start value is given where it is declared
-  bit reset_seen_q = 1'b0;
-  // verilator lint_on PROCASSINIT
-  always @(posedge clk_i) reset_seen_q <= !rst_ni;
+  // Nothing starts in reset or in the first cycle after it
+  logic reset_seen;
 
-  assert property (disable iff (1'b0) !run_q && (rst_ni || reset_seen_q) |->
+  kur_reset_seen u_reset_seen (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .seen_o(reset_seen)
+  );
+
+  assert property (disable iff (1'b0) !run_q && (rst_ni || reset_seen) |->
                    !axi_req_o.ar_valid && !axi_req_o.aw_valid &&
                    !axi_req_o.w_valid && !axi_req_o.r_ready && !axi_req_o.b_ready)
   else $error("kur_dma: AXI valid or ready high in reset");

@@ -368,17 +368,16 @@ module kur_regs
   assert property (irq_o == |(irq_status_q & irq_enable_q))
   else $error("kur_regs: interrupt level does not follow status and enable");
 
-  // Check pready in reset too, so this one overrides the default disable.
-  // The first clock edge in reset is skipped: a reset that is already low at
-  // time zero gives simulation no falling edge, so the flops take it only at
-  // that edge.
-  // verilator lint_off PROCASSINIT
-  // Simulation-only flag, so its start value is given where it is declared
-  bit reset_seen_q = 1'b0;
-  // verilator lint_on PROCASSINIT
-  always @(posedge clk_i) reset_seen_q <= !rst_ni;
+  // Check pready in reset too, so this one overrides the default disable
+  logic reset_seen;
 
-  assert property (disable iff (1'b0) !rst_ni && reset_seen_q |-> !apb_rsp_o.pready)
+  kur_reset_seen u_reset_seen (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .seen_o(reset_seen)
+  );
+
+  assert property (disable iff (1'b0) !rst_ni && reset_seen |-> !apb_rsp_o.pready)
   else $error("kur_regs: pready high in reset");
 `endif
 

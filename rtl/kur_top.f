@@ -5,6 +5,7 @@ rtl/kur_rsqrt_table_pkg.sv
 rtl/kur_pam_tables_pkg.sv
 rtl/kur_tse_pkg.sv
 rtl/kur_reset_sync.sv
+rtl/kur_reset_seen.sv
 rtl/kur_fifo.sv
 rtl/kur_ram_1r1w.sv
 rtl/kur_ram_1p.sv

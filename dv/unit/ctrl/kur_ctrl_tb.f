@@ -1,6 +1,7 @@
 rtl/kur_pkg.sv
 rtl/kur_ctrl_pkg.sv
 rtl/kur_reset_sync.sv
+rtl/kur_reset_seen.sv
 rtl/kur_job_desc.sv
 rtl/kur_regs.sv
 rtl/kur_job.sv
