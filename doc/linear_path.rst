@@ -206,7 +206,9 @@ two banks of weights. One row in one cycle of a vector is a slot, and a slot
 multiplies one layer by one antenna group (group g holds antennas 8g to
 8g + 7). The job's slot map gives the layer and the group of every row and
 cycle, and each bank holds one channel's H laid out by that map, so the array
-reads the weights of a cycle in one access. The shadow bank is loaded from the
+reads the weights of a cycle in one access. The access is made when the
+cycle issues, together with the selection of its samples, and the multipliers
+take the weights from a register in the next cycle. The shadow bank is loaded from the
 H store while the active bank serves the current channel, and the banks swap
 with the first vector of the next channel without a lost cycle. A bank is
 reloaded once no vector that uses it remains in the array.

@@ -132,13 +132,15 @@ module kur_mac_array
   // Register the shape of the job
   logic spill5;
   logic spill6;
+  logic [LayerCountW-1:0] shape_layers;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      quad       <= 1'b0;
-      spill5     <= 1'b0;
-      spill6     <= 1'b0;
-      last_cycle <= '0;
+      quad         <= 1'b0;
+      spill5       <= 1'b0;
+      spill6       <= 1'b0;
+      shape_layers <= '0;
+      last_cycle   <= '0;
     end else begin
       automatic logic uplink = (job_i.dir == DirUplink);
       automatic logic [PhaseW-1:0] last_group = PhaseW'((job_i.antennas - 1'b1) >> 3);
@@ -147,9 +149,10 @@ module kur_mac_array
       automatic logic next_spill6;
       next_spill5 = uplink && (job_i.layers == LayerCountW'(5)) && (last_group >= 2);
       next_spill6 = uplink && (job_i.layers == LayerCountW'(6)) && (last_group == 3);
-      quad   <= next_quad;
+      quad <= next_quad;
       spill5 <= next_spill5;
       spill6 <= next_spill6;
+      shape_layers <= job_i.layers;
       if (next_quad) begin
         last_cycle <= PhaseW'((job_i.antennas - 1'b1) >> 4);
       end else begin
@@ -179,7 +182,7 @@ module kur_mac_array
         end
         map_group[row][phase] = group;
         map_layer[row][phase] = LayerW'(layer);
-        map_live[row][phase]  = (layer < int'(layers));
+        map_live[row][phase]  = (layer < int'(shape_layers));
       end
     end
   end
@@ -209,9 +212,7 @@ module kur_mac_array
   logic bank_hit;
   logic issue_bank;
   logic issue;
-  logic s1_valid;
-  logic s1_bank;
-  logic [PhaseW-1:0] s1_phase;
+  logic [PhaseW-1:0] issue_phase;
   logic [Rows-1:0][Cols-1:0][ComplexW-1:0] weight;
 
   kur_mac_bank #(
@@ -236,9 +237,9 @@ module kur_mac_array
       .lookup_bank_o(issue_bank),
       .issue_i(issue),
       .issue_bank_i(issue_bank),
-      .read_valid_i(s1_valid),
-      .read_bank_i(s1_bank),
-      .read_phase_i(s1_phase),
+      .read_valid_i(issue),
+      .read_bank_i(issue_bank),
+      .read_phase_i(issue_phase),
       .weight_o(weight)
   );
 
@@ -316,6 +317,7 @@ module kur_mac_array
   assign ul_issue = en && vec_valid_i && bank_hit;
   assign dl_issue = en && !vec_valid_i && dl_valid_q && bank_hit;
   assign issue = ul_issue || dl_issue;
+  assign issue_phase = vec_valid_i ? cycle_q : dl_beat_q;
   assign beat_done = ul_issue && take_beat;
   assign vec_ready_o = beat_done;
 
@@ -342,14 +344,15 @@ module kur_mac_array
   // Stage 1: operands
   // ---------------------------------------------------------------------------
 
+  logic s1_valid;
   logic s1_dl;
   logic s1_first;
   logic s1_last;
   logic [CtxW-1:0] s1_ctx;
   logic [VecIdxW-1:0] s1_seq;
-  sample_t [1:0][Cols-1:0] s1_y;
-  logic [Rows-1:0] s1_high;
-  w_cplx_t [Rows-1:0] s1_w;
+  logic [PhaseW-1:0] s1_phase;
+  sample_t [Rows-1:0][Cols-1:0] s1_h;
+  w_cplx_t [Rows-1:0][Cols-1:0] s1_op;
   logic [Cols-1:0] s1_keep;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -362,13 +365,22 @@ module kur_mac_array
     end
   end
 
-  // Select the two antenna groups and drop antennas at or past A
+  // Read the weights at issue. The bank and phase select is too slow to sit
+  // in front of the multipliers.
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      s1_h <= weight;
+    end
+  end
+
+  // Select the two antenna groups, drop antennas at or past A and give each
+  // multiplier its operand, so the product stage starts from registers
   always_ff @(posedge clk_i) begin
     if (ul_issue) begin
+      automatic sample_t [1:0][Cols-1:0] y;
       s1_dl    <= 1'b0;
       s1_first <= (cycle_q == '0);
       s1_last  <= last_now;
-      s1_bank  <= issue_bank;
       s1_phase <= cycle_q;
       s1_ctx   <= vec_i.ctx;
       s1_seq   <= vec_i.seq;
@@ -384,21 +396,28 @@ module kur_mac_array
           if (held) begin
             sample = held_q[col];
           end
-          s1_y[slot][col] <= (antenna < antennas) ? sample : '0;
+          y[slot][col] = (antenna < antennas) ? sample : '0;
         end
       end
       for (int row = 0; row < Rows; row++) begin
-        s1_high[row] <= (map_group[row][cycle_q] != group_low);
+        automatic logic high = (map_group[row][cycle_q] != group_low);
+        for (int col = 0; col < Cols; col++) begin
+          s1_op[row][col].re <= WW'(y[high][col].re);
+          s1_op[row][col].im <= WW'(y[high][col].im);
+        end
       end
     end else if (dl_issue) begin
       s1_dl    <= 1'b1;
       s1_first <= (dl_beat_q == '0);
       s1_last  <= dl_last_beat;
-      s1_bank  <= issue_bank;
       s1_phase <= dl_beat_q;
       s1_ctx   <= dl_ctx_q;
       s1_seq   <= dl_seq_q;
-      s1_w     <= dl_w_q;
+      for (int row = 0; row < Rows; row++) begin
+        for (int col = 0; col < Cols; col++) begin
+          s1_op[row][col] <= dl_w_q[row];
+        end
+      end
       for (int col = 0; col < Cols; col++) begin
         s1_keep[col] <= (AntennaCountW'({dl_beat_q, 3'b000}) + AntennaCountW'(col)) < antennas;
       end
@@ -440,20 +459,13 @@ module kur_mac_array
       s2_phase <= s1_phase;
       for (int row = 0; row < Rows; row++) begin
         for (int col = 0; col < Cols; col++) begin
-          automatic sample_t h = weight[row][col];
-          automatic logic signed [WW-1:0] op_re;
-          automatic logic signed [WW-1:0] op_im;
+          automatic sample_t h = s1_h[row][col];
+          automatic logic signed [WW-1:0] op_re = s1_op[row][col].re;
+          automatic logic signed [WW-1:0] op_im = s1_op[row][col].im;
           automatic logic signed [ProdW-1:0] rr;
           automatic logic signed [ProdW-1:0] ii;
           automatic logic signed [ProdW-1:0] ri;
           automatic logic signed [ProdW-1:0] ir;
-          if (s1_dl) begin
-            op_re = s1_w[row].re;
-            op_im = s1_w[row].im;
-          end else begin
-            op_re = WW'(s1_y[s1_high[row]][col].re);
-            op_im = WW'(s1_y[s1_high[row]][col].im);
-          end
           rr = ProdW'(h.re * op_re);
           ii = ProdW'(h.im * op_im);
           ri = ProdW'(h.re * op_im);
