@@ -489,6 +489,8 @@ module kur_mac_array
   logic [VecIdxW-1:0] s3_seq;
   logic [Cols-1:0] s3_keep;
   logic [PhaseW-1:0] s3_phase;
+  logic [Rows-1:0] s3_own;
+  logic [Rows-1:0][Rows-1:0] s3_upper;
   part_t [Rows-1:0][1:0] s3_part;
   col_part_t [Cols-1:0][1:0] s3_col;
 
@@ -511,6 +513,17 @@ module kur_mac_array
       s3_seq   <= s2_seq;
       s3_keep  <= s2_keep;
       s3_phase <= s2_phase;
+
+      // Decode the rows that each layer sums in the next stage
+      for (int layer = 0; layer < Rows; layer++) begin
+        s3_own[layer] <= map_live[layer][s2_phase] &&
+            (map_layer[layer][s2_phase] == LayerW'(layer));
+        for (int row = 0; row < Rows; row++) begin
+          s3_upper[layer][row] <= (row >= HalfRows) && (row != layer) && map_live[row][s2_phase] &&
+              (map_layer[row][s2_phase] == LayerW'(layer));
+        end
+      end
+
       for (int row = 0; row < Rows; row++) begin
         for (int group = 0; group < 2; group++) begin
           automatic logic signed [PartW-1:0] sum_re = '0;
@@ -576,12 +589,11 @@ module kur_mac_array
       for (int layer = 0; layer < Rows; layer++) begin
         automatic part_t [1:0] own = '0;
         automatic part_t [1:0] upper = '0;
-        if (map_live[layer][s3_phase] && (map_layer[layer][s3_phase] == LayerW'(layer))) begin
+        if (s3_own[layer]) begin
           own = s3_part[layer];
         end
         for (int row = HalfRows; row < Rows; row++) begin
-          if ((row != layer) && map_live[row][s3_phase] &&
-              (map_layer[row][s3_phase] == LayerW'(layer))) begin
+          if (s3_upper[layer][row]) begin
             upper = upper | s3_part[row];
           end
         end
@@ -720,6 +732,10 @@ module kur_mac_array
         upper_match
     ))
     else $error("kur_mac_array: layer %0d summed from two upper rows", layer);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid |->
+                     (s3_upper[layer] == upper_match))
+    else $error("kur_mac_array: row select of layer %0d differs from the slot map", layer);
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(vec_valid_i && dl_valid_q))
