@@ -82,7 +82,13 @@ module kur_context
 
   logic [ChanIdxW-1:0] alloc_channel_q;
   logic [VecIdxW-1:0] alloc_first_q;
-  logic [AxiAddrW-1:0] alloc_offset_q;
+  localparam int unsigned AddrHalfW = AxiAddrW / 2;
+
+  logic [AddrHalfW-1:0] offset_lo_q;
+  logic [AddrHalfW-1:0] offset_hi_q;
+  logic offset_carry_q;
+  logic addr_carry_q;
+  logic req_hi_q;
   logic [CtxW-1:0] alloc_ctx_q;
   logic [VecIdxW-1:0] local_stop_q;
   logic [VecIdxW:0] alloc_end;
@@ -114,23 +120,40 @@ module kur_context
   assign chan_rd_req_valid_o = req_pending_q;
   assign chan_rd_req_o = req_q;
 
-  // Count channels, first vectors and addresses by accumulation
+  // Count channels and first vectors by accumulation
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_channel_q <= '0;
       alloc_first_q   <= '0;
-      alloc_offset_q  <= '0;
       alloc_ctx_q     <= '0;
     end else if (job_start_i) begin
       alloc_channel_q <= '0;
       alloc_first_q   <= '0;
-      alloc_offset_q  <= '0;
       alloc_ctx_q     <= '0;
     end else if (alloc) begin
       alloc_channel_q <= alloc_channel_q + 1'b1;
       alloc_first_q   <= alloc_first_q + VecIdxW'(job_i.group);
-      alloc_offset_q  <= alloc_offset_q + AxiAddrW'(job_i.chan_stride);
       alloc_ctx_q     <= alloc_ctx_q + 1'b1;
+    end
+  end
+
+  // Accumulate the channel offset in two halves. The upper half takes the
+  // carry a cycle later, which is always before the next allocation because
+  // an allocation waits for the fetch it starts to end.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offset_lo_q    <= '0;
+      offset_hi_q    <= '0;
+      offset_carry_q <= 1'b0;
+    end else if (job_start_i) begin
+      offset_lo_q    <= '0;
+      offset_hi_q    <= '0;
+      offset_carry_q <= 1'b0;
+    end else if (alloc) begin
+      {offset_carry_q, offset_lo_q} <= {1'b0, offset_lo_q} + (AddrHalfW + 1)'(job_i.chan_stride);
+    end else if (offset_carry_q) begin
+      offset_hi_q    <= offset_hi_q + 1'b1;
+      offset_carry_q <= 1'b0;
     end
   end
 
@@ -139,6 +162,8 @@ module kur_context
     if (!rst_ni) begin
       fetch_busy_q  <= 1'b0;
       req_pending_q <= 1'b0;
+      req_hi_q      <= 1'b0;
+      addr_carry_q  <= 1'b0;
       req_q         <= '0;
       fetch_ctx_q   <= '0;
       fetch_row_q   <= '0;
@@ -146,16 +171,24 @@ module kur_context
     end else if (job_start_i) begin
       fetch_busy_q  <= 1'b0;
       req_pending_q <= 1'b0;
+      req_hi_q      <= 1'b0;
       fetch_row_q   <= '0;
       fetch_err_q   <= 1'b0;
     end else if (alloc) begin
-      fetch_busy_q  <= 1'b1;
+      fetch_busy_q <= 1'b1;
+      req_hi_q     <= 1'b1;
+      {addr_carry_q, req_q.addr[AddrHalfW-1:0]} <=
+          {1'b0, job_i.chan_base[AddrHalfW-1:0]} + {1'b0, offset_lo_q};
+      req_q.beats  <= DmaBeatsW'(job_i.antennas);
+      fetch_ctx_q  <= alloc_ctx_q;
+      fetch_row_q  <= '0;
+      fetch_err_q  <= 1'b0;
+    end else if (req_hi_q) begin
+      // Add the upper half a cycle after the lower one, then request
+      req_q.addr[AxiAddrW-1:AddrHalfW] <= job_i.chan_base[AxiAddrW-1:AddrHalfW] + offset_hi_q +
+                                          AddrHalfW'(addr_carry_q);
+      req_hi_q      <= 1'b0;
       req_pending_q <= 1'b1;
-      req_q.addr    <= job_i.chan_base + alloc_offset_q;
-      req_q.beats   <= DmaBeatsW'(job_i.antennas);
-      fetch_ctx_q   <= alloc_ctx_q;
-      fetch_row_q   <= '0;
-      fetch_err_q   <= 1'b0;
     end else begin
       if (req_pending_q && chan_rd_req_ready_i) begin
         req_pending_q <= 1'b0;
@@ -403,6 +436,9 @@ module kur_context
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) chan_rd_beat_valid_i |-> fetch_busy_q)
   else $error("kur_context: channel beat with no fetch outstanding");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> !offset_carry_q && !req_hi_q)
+  else $error("kur_context: channel offset still settling at an allocation");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    chan_rd_beat_valid_i |->
