@@ -63,9 +63,12 @@ scale instead:
 * ``E[l] = min(max(Eraw[l], 0), Rd[l])``
 * ``V[l] = Rd[l] * (Rd[l] - E[l])``
 
-``V[l]`` equals ``r_ll * w_ll`` up to the rounding of ``e_ll`` in the
-context, and defining the metric from ``E`` makes the slicing thresholds
-below exact decision boundaries of the metric.
+The context forms ``e_ll`` from the Q2.24 weight as ``r_ll - w_ll / r_ll``,
+rounded once to Q2.16 (:doc:`preprocessing`). ``V[l]`` therefore equals
+``w_ll`` apart from that rounding, which moves ``V[l]`` by at most
+``Rd[l] / 2`` in Q.32, and the relative error of ``1/r_ll``. Defining the
+metric from ``E`` makes the slicing thresholds below exact decision
+boundaries of the metric.
 
 Symbols and bits
 ----------------
@@ -119,7 +122,10 @@ per-dimension cost is
 ``m + c(A_I, x_I) + c(A_Q, x_Q)``. The root has metric 0. Every cost is
 non-negative, so metrics never decrease along a path. The leaf metric equals
 ``||y - H D x||^2`` up to a constant that does not depend on x, with the
-regularization applied to unit-energy symbols.
+regularization applied to unit-energy symbols. With rho = N0 on mixed QPSK
+and 256-QAM layers, every metric difference inside the clip window lies
+within 0.31 LLR LSB (at 4 LSB per nat) of the floating-point one, against a
+limit of 1 LSB (``make test``, ``model_selftest_full``, seed 1).
 
 Metrics are 40-bit unsigned integers (Q24.16). A cost is below ``2^35`` and
 a metric below ``2^39`` for any input, so metrics are exact and never

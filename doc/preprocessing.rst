@@ -74,9 +74,12 @@ complement with i integer bits including the sign.
    * - inverse diagonal ``C``
      - unsigned Q16.16
      - never overflows
-   * - R entries, ``r_ll``, ``e_ll``, ``w_ll``
+   * - R entries, ``r_ll``, ``e_ll``
      - signed Q2.16
      - 18 bits, saturating
+   * - weights ``w[l]``, ``w_ll``
+     - unsigned Q2.24
+     - 26 bits, saturating
    * - ``1/r_ll``
      - unsigned Q8.16
      - 24 bits, saturating
@@ -201,14 +204,17 @@ Normalized values are true values times ``2^(-2 exp)``, and R is scaled by
    g[l][l] = sat(rnd(p[l][l], 12 + 2 exp), 0, 2^22 - 1)
    g[m][n] = sat(rnd(p[m][n], 12 + 2 exp), -(2^22 - 1), 2^22 - 1)    m < n
 
-and the normalized regularization weight of each layer, in Q2.16, is
+and the normalized regularization weight of each layer, in Q2.24, is
 
 .. code-block:: text
 
-   w[l] = sat(rnd(dd(l, l) * rho, 16 + 2 exp), 0, 2^17 - 1)
+   w[l] = sat(rnd(dd(l, l) * rho, 8 + 2 exp), 0, 2^26 - 1)
 
-Note that ``w[l]`` saturates at 2 - 2^-16 although the diagonal can reach 4.
-This happens only when rho exceeds about half of the layer's channel energy.
+The weight never exceeds the layer's normalized diagonal, so the saturation
+only acts on a diagonal that rounds up to 4. The weight keeps eight more
+fraction bits than R because the block exponent follows the strongest layer.
+A 256-QAM layer beside QPSK layers then has a weight of a few Q2.16 LSBs, and
+the engines multiply its error by up to 224 (``xmax^2 - x^2``).
 
 Reciprocal square root
 ----------------------
@@ -266,7 +272,7 @@ N steps. Step ``t`` (t = 0 to N-1) places one layer at level t:
 
       r_tt  = sat(rnd(S[p][p] * y, 20), -2^17, 2^17 - 1)
       inv_r = y
-      c_tt  = sat(rnd(w[p] * y, 16), -2^17, 2^17 - 1)
+      c_tt  = sat(rnd(w[p] * y, 24), -2^17, 2^17 - 1)
       e_tt  = sat(r_tt - c_tt, -2^17, 2^17 - 1)
       w_tt  = w[p]
       perm[t] = p

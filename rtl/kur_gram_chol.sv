@@ -66,6 +66,7 @@ module kur_gram_chol
 
   typedef logic signed [RW-1:0] r_t;
   typedef logic signed [RowProdW-1:0] row_prod_t;
+  typedef logic [WeightW+InvW-1:0] weight_prod_t;
 
   state_e state_q;
   logic [CtxW-1:0] ctx_q;
@@ -287,7 +288,7 @@ module kur_gram_chol
   logic [ScaleMantW-1:0] scale_mant;
   logic signed [ScaleExpW-1:0] scale_exp;
   logic [DiffW-1:0] clip_dist;
-  logic [Layers-1:0][RW-1:0] weight;
+  logic [Layers-1:0][WeightW-1:0] weight;
 
   kur_gram_norm u_norm (
       .clk_i(clk_i),
@@ -391,7 +392,7 @@ module kur_gram_chol
   // Scale back, fetch the pivot row
   work_cplx_t [Layers-1:0] srow_q;
   work_cplx_t [Layers-1:0] trow_q;
-  r_t weight_pivot_q;
+  logic [WeightW-1:0] weight_pivot_q;
   logic [31:0] inv_wide;
 
   assign inv_wide = ((32'(root) << root_shift_q) + 32'd8) >> 4;
@@ -401,14 +402,14 @@ module kur_gram_chol
       inv_q <= (inv_wide > 32'((1 << InvW) - 1)) ? '1 : InvW'(inv_wide);
       srow_q <= srow;
       trow_q <= trow;
-      weight_pivot_q <= r_t'(weight[pivot_q]);
+      weight_pivot_q <= weight[pivot_q];
     end
   end
 
   // Multiply the row by the reciprocal
   row_prod_t [Layers-1:0][1:0] srow_prod_q;
   row_prod_t [Layers-1:0][1:0] trow_prod_q;
-  row_prod_t weight_prod_q;
+  weight_prod_t weight_prod_q;
 
   always_ff @(posedge clk_i) begin
     if (cycle_q == StepW'(7)) begin
@@ -418,7 +419,7 @@ module kur_gram_chol
         trow_prod_q[layer][1] <= row_prod_t'(trow_q[layer].re) * row_prod_t'({1'b0, inv_q});
         trow_prod_q[layer][0] <= row_prod_t'(trow_q[layer].im) * row_prod_t'({1'b0, inv_q});
       end
-      weight_prod_q <= row_prod_t'(weight_pivot_q) * row_prod_t'({1'b0, inv_q});
+      weight_prod_q <= weight_prod_t'(weight_pivot_q) * weight_prod_t'(inv_q);
     end
   end
 
@@ -430,12 +431,20 @@ module kur_gram_chol
     return r_t'(rounded);
   endfunction
 
+  // Round w / r_ll to Q2.16, the format of e_ll
+  function automatic r_t round_weight(weight_prod_t value);
+    weight_prod_t rounded;
+    rounded = (value + (weight_prod_t'(1) << (WeightF - 1))) >> WeightF;
+    if (rounded > weight_prod_t'((1 << (RW - 1)) - 1)) return r_t'((1 << (RW - 1)) - 1);
+    return r_t'(rounded);
+  endfunction
+
   // R store, one row per level with columns by layer
   r_cplx_t [Layers-1:0][Layers-1:0] rrow_q;
   r_t [Layers-1:0] rdiag_q;
   logic [Layers-1:0][InvW-1:0] rinv_q;
   r_t [Layers-1:0] rcorr_q;
-  r_t [Layers-1:0] rweight_q;
+  logic [Layers-1:0][WeightW-1:0] rweight_q;
   logic [Layers-1:0][LayerW-1:0] perm_q;
   r_t diag_r_q;
   r_t weight_inv_q;
@@ -457,7 +466,7 @@ module kur_gram_chol
         inv_row_q[layer].im <= round_row(trow_prod_q[layer][0], 20);
       end
       diag_r_q <= round_row(srow_prod_q[pivot_q][1], 20);
-      weight_inv_q <= round_row(weight_prod_q, 16);
+      weight_inv_q <= round_weight(weight_prod_q);
       inv_level_q <= inv_q;
     end
   end

@@ -4,30 +4,30 @@ module kur_gram_norm
   import kur_pkg::*;
   import kur_chol_pkg::*;
 (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
     // verilator lint_off UNUSEDSIGNAL
     // Only the layer count, direction, modulations and regularization are used
-    input  job_t                                 job_i,
+    input  job_t                                      job_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                 diag_pass_i,
-    input  logic                                 entry_pass_i,
-    input  logic                                 clear_i,
-    input  logic                                 exp_first_i,
-    input  logic                                 exp_second_i,
-    input  float_t                               scale_job_i,
-    input  float_t                               clip_job_i,
-    output logic        [    EntryW-1:0]         read_index_o,
-    input  acc_cplx_t                            read_entry_i,
-    output logic                                 last_o,
-    output logic                                 load_valid_o,
-    output logic        [    EntryW-1:0]         load_index_o,
-    output work_cplx_t                           load_data_o,
-    output logic        [    Layers-1:0][RW-1:0] weight_o,
-    output logic signed [ BlockExpW-1:0]         block_exp_o,
-    output logic        [ScaleMantW-1:0]         scale_mant_o,
-    output logic signed [ ScaleExpW-1:0]         scale_exp_o,
-    output logic        [     DiffW-1:0]         clip_dist_o
+    input  logic                                      diag_pass_i,
+    input  logic                                      entry_pass_i,
+    input  logic                                      clear_i,
+    input  logic                                      exp_first_i,
+    input  logic                                      exp_second_i,
+    input  float_t                                    scale_job_i,
+    input  float_t                                    clip_job_i,
+    output logic        [    EntryW-1:0]              read_index_o,
+    input  acc_cplx_t                                 read_entry_i,
+    output logic                                      last_o,
+    output logic                                      load_valid_o,
+    output logic        [    EntryW-1:0]              load_index_o,
+    output work_cplx_t                                load_data_o,
+    output logic        [    Layers-1:0][WeightW-1:0] weight_o,
+    output logic signed [ BlockExpW-1:0]              block_exp_o,
+    output logic        [ScaleMantW-1:0]              scale_mant_o,
+    output logic signed [ ScaleExpW-1:0]              scale_exp_o,
+    output logic        [     DiffW-1:0]              clip_dist_o
 );
 
   localparam int unsigned QW = AccW + 9;
@@ -193,7 +193,7 @@ module kur_gram_norm
   end
 
   localparam p_t DiagMax = (p_t'(1) <<< 22) - p_t'(1);
-  localparam p_t WeightMax = (p_t'(1) <<< 17) - p_t'(1);
+  localparam p_t WeightMax = (p_t'(1) <<< WeightW) - p_t'(1);
 
   always_ff @(posedge clk_i) begin
     load_index_o <= n4_index_q;
@@ -205,7 +205,7 @@ module kur_gram_norm
       load_data_o.im <= work_t'(clamp(round_half(n4_im_q), -DiagMax, DiagMax));
     end
     if (n4_valid_q && n4_diag_q) begin
-      weight_o[n4_layer_q] <= RW'(clamp(round_half(n4_im_q), '0, WeightMax));
+      weight_o[n4_layer_q] <= WeightW'(clamp(round_half(n4_im_q), '0, WeightMax));
     end
   end
 
@@ -249,7 +249,7 @@ module kur_gram_norm
     end
     if (exp_second_i) begin
       shift_q <= ShiftW'(12 + 2 * block_exp_o);
-      weight_shift_q <= ShiftW'(16 + 2 * block_exp_o);
+      weight_shift_q <= ShiftW'(32 - WeightF + 2 * block_exp_o);
       scale_mant_o <= scale_job_i.mant;
       if (scale_job_i.mant == '0) begin
         scale_exp_o <= '0;

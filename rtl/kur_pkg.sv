@@ -95,10 +95,12 @@ package kur_pkg;
   // Fixed-point formats at unit boundaries (doc/preprocessing.rst, doc/linear_path.rst)
   // ---------------------------------------------------------------------------
 
-  // R entries, r_ll, the corrected slicing scale e_ll and the regularization
-  // weight w_ll: signed Q2.16
+  // R entries, r_ll and the corrected slicing scale e_ll: signed Q2.16
   localparam int unsigned RW = 18;
   localparam int unsigned RF = 16;
+  // regularization weight w_ll: unsigned Q2.24
+  localparam int unsigned WeightW = 26;
+  localparam int unsigned WeightF = 24;
   // 1/r_ll: unsigned Q8.16
   localparam int unsigned InvRW = 24;
   localparam int unsigned InvRF = 16;
@@ -346,7 +348,7 @@ package kur_pkg;
     r_cplx_t [MaxLayers-1:0] r;
     logic [InvRW-1:0] inv_r;
     logic [RW-1:0] e;
-    logic [RW-1:0] w;
+    logic [WeightW-1:0] w;
     mod_e mod;
     logic [LayerW-1:0] layer;
     logic signed [BlockExpW-1:0] block_exp;

@@ -11,6 +11,7 @@ DD_UNIT = 1 << 24
 R_MIN = -(1 << 17)
 R_MAX = (1 << 17) - 1
 G_MAX = (1 << 22) - 1
+W_MAX = (1 << 26) - 1
 
 
 class PivotFailure(Exception):
@@ -193,7 +194,7 @@ def gram(desc, h):
 
 
 def normalize(desc, hh):
-    """Block exponent, normalized Gram g (Q.20) and weights w (Q2.16)."""
+    """Block exponent, normalized Gram g (Q.20) and weights w (Q2.24)."""
     layers = desc.layers
     p = {}
     for (m, n), (re, im) in hh.items():
@@ -210,7 +211,7 @@ def normalize(desc, hh):
             g[m, n] = (sat(rnd(re, shift), 0, G_MAX), 0)
         else:
             g[m, n] = (sat(rnd(re, shift), -G_MAX, G_MAX), sat(rnd(im, shift), -G_MAX, G_MAX))
-    w = [sat(rnd(dd(desc, l, l) * desc.rho, 16 + 2 * exp), 0, R_MAX) for l in range(layers)]
+    w = [sat(rnd(dd(desc, l, l) * desc.rho, 8 + 2 * exp), 0, W_MAX) for l in range(layers)]
     return exp, g, w
 
 
@@ -247,7 +248,7 @@ def factorize(desc, g, w, held=None, track=False, number=1):
                 re, im = _entry(store, pivot, m)
                 v[m] = (sat(rnd(re * y, 20), R_MIN, R_MAX), sat(rnd(im * y, 20), R_MIN, R_MAX))
         r_diag = sat(rnd(value * y, 20), R_MIN, R_MAX)
-        c_diag = sat(rnd(w[pivot] * y, 16), R_MIN, R_MAX)
+        c_diag = sat(rnd(w[pivot] * y, 24), R_MIN, R_MAX)
         e_diag = sat(r_diag - c_diag, R_MIN, R_MAX)
         levels.append(Level(r=None, inv_r=y, e=e_diag, w=w[pivot], layer=pivot, mod=desc.mods[pivot] if desc.uplink else 0))
         vectors.append((r_diag, v))

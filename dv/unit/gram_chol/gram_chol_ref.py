@@ -114,7 +114,7 @@ def reference(case):
 
     weight = [rho * scale[l] ** 2 * 4.0 ** -exponent if l < layers else 0.0
               for l in range(LAYERS)]
-    result["w"] = [min(w, 2.0 - 2 ** -16) for w in weight]
+    result["w"] = [min(w, 4.0 - 2 ** -24) for w in weight]
     n0 = case["n0"] / 256.0
     llr_scale = case["llr_scale"] / 256.0
     if n0 == 0 or llr_scale == 0:

@@ -8,6 +8,7 @@ module tb_gram_chol;
   localparam real GramTolerance = 5.0e-4;
   localparam real ScaleTolerance = 3.0e-4;
   localparam real Lsb = 1.0 / 65536.0;
+  localparam real WeightLsb = 1.0 / real'(1 << WeightF);
 
   logic clk;
   logic rst_n;
@@ -284,7 +285,7 @@ module tb_gram_chol;
       beat = beats[level];
       same = (longint'(beat.layer) == model_level[level][0]) && (longint'(beat.inv_r) == model_level[level][1])
           && (longint'($signed(beat.e)) == model_level[level][2]) &&
-          (longint'($signed(beat.w)) == model_level[level][3]) &&
+          (longint'(beat.w) == model_level[level][3]) &&
           (longint'(beat.mod) == model_level[level][4]);
       for (int col = 0; col < Layers; col++) begin
         same &= (longint'(beat.r[col].re) == model_level[level][5+2*col]);
@@ -397,7 +398,7 @@ module tb_gram_chol;
       beat = beats[level];
       diagonal = fixed(beat.r[level].re);
       inverse = real'(beat.inv_r) * Lsb;
-      weight = fixed(beat.w);
+      weight = real'(beat.w) * WeightLsb;
       corrected = fixed(beat.e);
       if (diagonal <= 0.0) begin
         fail_check($sformatf("level %0d diagonal %g is not positive", level, diagonal));
@@ -407,8 +408,8 @@ module tb_gram_chol;
           || (1.0 - inverse * diagonal > 5.0e-5 + Lsb / diagonal + Lsb / inverse)) begin
         fail_check($sformatf("level %0d 1/r %g against r %g", level, inverse, diagonal));
       end
-      if (weight - expect_weight[perm[level]] > Lsb + 1.0e-4 * expect_weight[perm[level]]
-          || expect_weight[perm[level]] - weight > Lsb + 1.0e-4 * expect_weight[perm[level]]) begin
+      if (weight - expect_weight[perm[level]] > WeightLsb + 1.0e-4 * expect_weight[perm[level]]
+          || expect_weight[perm[level]] - weight > WeightLsb + 1.0e-4 * expect_weight[perm[level]]) begin
         fail_check($sformatf(
                    "level %0d w %g, expected %g", level, weight, expect_weight[perm[level]]));
       end
