@@ -125,7 +125,7 @@ non-negative, so metrics never decrease along a path. The leaf metric equals
 regularization applied to unit-energy symbols. With rho = N0 on mixed QPSK
 and 256-QAM layers, every metric difference inside the clip window lies
 within 0.31 LLR LSB (at 4 LSB per nat) of the floating-point one, against a
-limit of 1 LSB (``make test``, ``model_selftest_full``, seed 1).
+limit of 1 LSB (``make model-selftest``, seed 1).
 
 Metrics are 40-bit unsigned integers (Q24.16). A cost is below ``2^35`` and
 a metric below ``2^39`` for any input, so metrics are exact and never

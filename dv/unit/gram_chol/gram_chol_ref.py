@@ -265,6 +265,17 @@ def build_cases(seed, count):
     case = base_case(rng, "after_reset", 4, 16)
     case["h"] = quantize(random_channel(rng, 16, 4, 5.0), 16)
     cases.append(case)
+
+    # Weights near the diagonal, and far below the Q2.16 LSB of R on 256-QAM
+    # layers beside QPSK layers
+    for mods, relative in (([3, 2, 3, 1], 50.0), ([0, 3, 0, 3], 1e-3), ([3, 0, 3, 0], 1e-5)):
+        case = base_case(rng, "weight", 4, 16)
+        case["mods"] = mods + [0] * (LAYERS - 4)
+        h = random_channel(rng, 16, 4, 3.0)
+        case["h"] = quantize(h / np.max(np.abs(h)) * 200.0, 16)
+        energy = np.mean(np.abs(case["h"][:, :4]) ** 2) * 16
+        case["rho"] = int(min(energy * relative * 256, 2 ** 32 - 1))
+        cases.append(case)
     return cases
 
 
