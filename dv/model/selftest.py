@@ -152,6 +152,63 @@ def check_exhaustive(args):
            f"{vectors} vectors, {failures} with a different ML metric, hypothesis or T=16 counter")
 
 
+def regularized_errors(rng, mods, n0, rho, snr_db, vectors):
+    """Worst metric errors in LLR LSBs and every max-log LLR error of one setting."""
+    layers = len(mods)
+    desc = Descriptor(layers=layers, antennas=8, mods=list(mods) + [QPSK] * (8 - layers), tuple_size=16,
+                      n0=int(n0 * 256), rho=int(rho * 256), llr_scale=4 * 256, llr_clip=127)
+    engine = datapath.Datapath()
+    weights = np.array([pam.unit_energy_scale(mod) for mod in mods])
+    worst_ml = 0.0
+    worst_mmse = 0.0
+    llr_errors = []
+    for _ in range(vectors):
+        h = np.round((rng.standard_normal((8, layers)) + 1j * rng.standard_normal((8, layers)))
+                     * np.sqrt(n0 * 10 ** (snr_db / 10) / 2))
+        context = engine.preprocess(desc, h)
+        _, x = random_symbols(rng, mods)
+        y = np.round(h @ x + (rng.standard_normal(8) + 1j * rng.standard_normal(8)) * np.sqrt(n0 / 2))
+        z = linear.forward(context, linear.matched_filter(context, desc, y))
+        metrics, labels = search.exhaustive(z[:layers], context.engine)
+        unit = 2.0 ** (2 * context.block_exp - 16)
+        fixed = metrics.astype(float) * unit
+
+        # Candidates in tree order, as the exhaustive search lists them
+        perm = context.perm
+        grids = [pam.float_points(mods[perm[level]])[0] * weights[perm[level]] for level in range(layers - 1, -1, -1)]
+        candidates = floatref.candidate_grid(grids)
+        symbols = np.zeros((candidates.shape[0], layers), dtype=complex)
+        for column, level in enumerate(range(layers - 1, -1, -1)):
+            symbols[:, perm[level]] = candidates[:, column]
+        ml = np.sum(np.abs(y[None, :] - symbols @ h.T) ** 2, axis=1)
+        mmse = ml + desc.rho / 256 * np.sum(np.abs(symbols) ** 2, axis=1)
+
+        # Plain ||z - R x||^2 without the engine's correction
+        r = np.zeros((layers, layers), dtype=complex)
+        for t, level in enumerate(context.levels):
+            for u in range(layers):
+                r[t, u] = complex(*level.r[u]) / 2**16
+        zf = np.array([complex(*z[t]) for t in range(layers)]) / 2**16
+        tree = candidates[:, ::-1] / weights[np.array(perm)][None, :]
+        plain = np.sum(np.abs(zf[None, :] - tree @ r.T) ** 2, axis=1) * 2.0 ** (2 * context.block_exp)
+
+        # Max-log LLRs from both metrics, in LLR LSBs at 4 per nat
+        for j in range(labels.shape[1]):
+            ones = labels[:, j] == 1
+            if ones.all() or not ones.any():
+                continue
+            llr_fixed = np.clip((fixed[ones].min() - fixed[~ones].min()) * 4 / n0, -127, 127)
+            llr_float = np.clip((ml[ones].min() - ml[~ones].min()) * 4 / n0, -127, 127)
+            llr_errors.append(abs(llr_fixed - llr_float))
+
+        window = ml - ml.min() <= 127 * n0 / 4
+        error_ml = np.abs((fixed - fixed.min()) - (ml - ml.min()))[window].max()
+        error_mmse = np.abs((plain - plain.min()) - (mmse - mmse.min()))[mmse - mmse.min() <= 127 * n0 / 4].max()
+        worst_ml = max(worst_ml, error_ml / n0 * 4)
+        worst_mmse = max(worst_mmse, error_mmse / n0 * 4)
+    return worst_ml, worst_mmse, llr_errors
+
+
 def check_regularized_metric(args):
     """Engine metric against the float ML metric, and ||z - R x||^2 against MMSE."""
     rng = np.random.default_rng(args.seed + 7)
@@ -160,58 +217,11 @@ def check_regularized_metric(args):
     vectors = 0
     llr_errors = []
     for mods in ((QPSK, QAM256, QPSK), (QAM256, QPSK, QAM256), (QPSK, QAM256)):
-        layers = len(mods)
-        n0 = 400.0
-        sigma2 = n0
-        desc = Descriptor(layers=layers, antennas=8, mods=list(mods) + [QPSK] * (8 - layers), tuple_size=16,
-                          n0=int(n0 * 256), rho=int(sigma2 * 256), llr_scale=4 * 256, llr_clip=127)
-        engine = datapath.Datapath()
-        weights = np.array([pam.unit_energy_scale(mod) for mod in mods])
-        for _ in range(args.metric_vectors):
-            h = np.round((rng.standard_normal((8, layers)) + 1j * rng.standard_normal((8, layers))) * np.sqrt(n0 * 10 ** 2.2 / 2))
-            context = engine.preprocess(desc, h)
-            _, x = random_symbols(rng, mods)
-            y = np.round(h @ x + (rng.standard_normal(8) + 1j * rng.standard_normal(8)) * np.sqrt(n0 / 2))
-            z = linear.forward(context, linear.matched_filter(context, desc, y))
-            metrics, _ = search.exhaustive(z[:layers], context.engine)
-            unit = 2.0 ** (2 * context.block_exp - 16)
-            fixed = metrics.astype(float) * unit
-
-            # Candidates in tree order, as the exhaustive search lists them
-            perm = context.perm
-            grids = [pam.float_points(mods[perm[level]])[0] * weights[perm[level]] for level in range(layers - 1, -1, -1)]
-            candidates = floatref.candidate_grid(grids)
-            symbols = np.zeros((candidates.shape[0], layers), dtype=complex)
-            for column, level in enumerate(range(layers - 1, -1, -1)):
-                symbols[:, perm[level]] = candidates[:, column]
-            ml = np.sum(np.abs(y[None, :] - symbols @ h.T) ** 2, axis=1)
-            mmse = ml + sigma2 * np.sum(np.abs(symbols) ** 2, axis=1)
-
-            # Plain ||z - R x||^2 without the engine's correction
-            r = np.zeros((layers, layers), dtype=complex)
-            for t, level in enumerate(context.levels):
-                for u in range(layers):
-                    r[t, u] = complex(*level.r[u]) / 2**16
-            zf = np.array([complex(*z[t]) for t in range(layers)]) / 2**16
-            tree = candidates[:, ::-1] / weights[np.array(perm)][None, :]
-            plain = np.sum(np.abs(zf[None, :] - tree @ r.T) ** 2, axis=1) * 2.0 ** (2 * context.block_exp)
-
-            # Max-log LLRs from both metrics, in LLR LSBs at 4 per nat
-            labels = search.exhaustive(z[:layers], context.engine)[1]
-            for j in range(labels.shape[1]):
-                ones = labels[:, j] == 1
-                if ones.all() or not ones.any():
-                    continue
-                llr_fixed = np.clip((fixed[ones].min() - fixed[~ones].min()) * 4 / n0, -127, 127)
-                llr_float = np.clip((ml[ones].min() - ml[~ones].min()) * 4 / n0, -127, 127)
-                llr_errors.append(abs(llr_fixed - llr_float))
-
-            window = ml - ml.min() <= 127 * n0 / 4
-            error_ml = np.abs((fixed - fixed.min()) - (ml - ml.min()))[window].max()
-            error_mmse = np.abs((plain - plain.min()) - (mmse - mmse.min()))[mmse - mmse.min() <= 127 * n0 / 4].max()
-            worst_ml = max(worst_ml, error_ml / n0 * 4)
-            worst_mmse = max(worst_mmse, error_mmse / n0 * 4)
-            vectors += 1
+        ml, mmse, errors = regularized_errors(rng, mods, 400.0, 400.0, 22.0, args.metric_vectors)
+        worst_ml = max(worst_ml, ml)
+        worst_mmse = max(worst_mmse, mmse)
+        llr_errors += errors
+        vectors += args.metric_vectors
     report("regularized metric, mixed QPSK and 256-QAM", worst_ml < 1.0 and worst_mmse < 1.0,
            f"{vectors} vectors with rho = N0: engine metric against float ||y - HDx||^2 off by at most "
            f"{worst_ml:.3f} LLR LSB, ||z - Rx||^2 against float MMSE metric off by at most {worst_mmse:.3f} LSB "
@@ -220,6 +230,26 @@ def check_regularized_metric(args):
     report("regularized max-log LLRs, mixed QPSK and 256-QAM", within >= 0.99,
            f"{len(llr_errors)} LLRs from the engine metric against float ML max-log: {100 * within:.2f}% within "
            f"2 LSB (need 99%), largest error {max(llr_errors):.2f} LSB")
+
+    # Sweep rho, the modulations and, through N0, the block exponent
+    worst_ml = 0.0
+    worst_mmse = 0.0
+    worst_at = ""
+    vectors = 0
+    for mods in ((QAM256, QAM256), (QAM64, QAM16, QAM64), (QPSK, QAM256, QPSK)):
+        for n0 in (4.0, 40000.0):
+            for relative in (0.01, 1.0, 100.0):
+                for snr_db in (5.0, 22.0):
+                    ml, mmse, _ = regularized_errors(rng, mods, n0, relative * n0, snr_db, args.metric_vectors)
+                    if ml > worst_ml:
+                        worst_at = f"{len(mods)} layers, N0 {n0:g}, rho {relative:g} N0, {snr_db:g} dB"
+                    worst_ml = max(worst_ml, ml)
+                    worst_mmse = max(worst_mmse, mmse)
+                    vectors += args.metric_vectors
+    report("regularized metric over rho, modulations and block exponents", worst_ml < 1.0 and worst_mmse < 1.0,
+           f"{vectors} vectors, rho 0.01 to 100 N0, N0 4 and 40000, 5 and 22 dB: engine metric off by at most "
+           f"{worst_ml:.3f} LLR LSB ({worst_at}), ||z - Rx||^2 against MMSE by at most {worst_mmse:.3f} LSB "
+           f"(both need < 1 LSB)")
 
 
 def check_precoder(args):
