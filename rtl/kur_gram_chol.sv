@@ -419,7 +419,6 @@ module kur_gram_chol
         trow_prod_q[layer][1] <= row_prod_t'(trow_q[layer].re) * row_prod_t'({1'b0, inv_q});
         trow_prod_q[layer][0] <= row_prod_t'(trow_q[layer].im) * row_prod_t'({1'b0, inv_q});
       end
-      weight_prod_q <= weight_prod_t'(weight_pivot_q) * weight_prod_t'(inv_q);
     end
   end
 
@@ -453,6 +452,21 @@ module kur_gram_chol
   logic [Layers-1:0] pivot_onehot;
   assign pivot_onehot = Layers'(1) << pivot_q;
 
+  // Scale the weight by its own copy of the reciprocal, a cycle behind the
+  // rows. Sharing inv_q loads it further and makes the row multipliers the
+  // critical path.
+  always_ff @(posedge clk_i) begin
+    if (cycle_q == StepW'(7)) begin
+      inv_level_q <= inv_q;
+    end
+    if (cycle_q == StepW'(8)) begin
+      weight_prod_q <= weight_prod_t'(weight_pivot_q) * weight_prod_t'(inv_level_q);
+    end
+    if (cycle_q == StepW'(9)) begin
+      weight_inv_q <= round_weight(weight_prod_q);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (state_q == StStep && cycle_q == StepW'(8)) begin
       for (int unsigned layer = 0; layer < Layers; layer++) begin
@@ -466,8 +480,6 @@ module kur_gram_chol
         inv_row_q[layer].im <= round_row(trow_prod_q[layer][0], 20);
       end
       diag_r_q <= round_row(srow_prod_q[pivot_q][1], 20);
-      weight_inv_q <= round_weight(weight_prod_q);
-      inv_level_q <= inv_q;
     end
   end
 
@@ -478,9 +490,15 @@ module kur_gram_chol
       end
       rdiag_q[level_q] <= diag_r_q;
       rinv_q[level_q] <= inv_level_q;
-      rcorr_q[level_q] <= sat_r(RW'(diag_r_q) - RW'(weight_inv_q), diag_r_q, weight_inv_q);
       rweight_q[level_q] <= weight_pivot_q;
       perm_q[level_q] <= pivot_q;
+    end
+  end
+
+  // Form e_ll in the last cycle of the step, after the weight product
+  always_ff @(posedge clk_i) begin
+    if (state_q == StStep && cycle_q == StepW'(StepCycles - 1)) begin
+      rcorr_q[level_q] <= sat_r(RW'(diag_r_q) - RW'(weight_inv_q), diag_r_q, weight_inv_q);
     end
   end
 
