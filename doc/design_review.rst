@@ -24,18 +24,19 @@ Rows 13 to 17 came from a second reading of the plan.
      - Late binding: vectors wait in the dispatcher queue without a slot and
        take slot and cap at hand-off (:doc:`dispatch`).
      - rate cases ``rate_ul_8x64`` and ``rate_ul_4x64`` meet 4.4 and 2.2
-       cycles a vector; the longest slot-to-release time was measured with a
-       monitor outside the testbench (431 cycles against about 450 at 8
-       layers, 226 against about 225 at 4 layers with oldest-first result
-       arbitration, a miss by one vector listed as a known issue)
+       cycles a vector; the testbench's slot-hold monitor checks the longest
+       slot-to-release time in ``top_slot_hold_ul_8x64`` (431 cycles against
+       450.56) and ``top_slot_hold_ul_4x64`` (226 against 225.28, a miss by
+       one vector, listed as a known issue)
    * - 2
      - ``D H^H H D + rho I`` penalizes integer symbols, so a 64-QAM layer's
        regularization is 42 times too strong.
      - serious
      - Form ``D (H^H H + rho I) D`` (:doc:`preprocessing`).
-     - ``model_selftest_full`` (regularized metric against floating point;
-       fails its 1 LSB limit, see row 14) and ``top_corner_mixed_qpsk_256qam``
-       (``rho > 0`` on mixed modulations, bit-exact)
+     - ``model_selftest_full`` (regularized metric against floating point
+       within 1 LSB, see row 14), ``top_corner_mixed_qpsk_256qam`` (``rho >
+       0`` on mixed modulations, bit-exact) and ``top_accuracy_mixed_20db``
+       (``rho = N0`` on the block's egress)
    * - 3
      - One clip distance per job is wrong by 2x on a channel whose block
        exponent differs by one.
@@ -59,8 +60,9 @@ Rows 13 to 17 came from a second reading of the plan.
        a failed context stops admission (:doc:`interface`).
      - ``top_error_pivot_short_stream_first``, ``..._late``,
        ``top_error_read_short_stream_first``, ``..._late``,
-       ``top_error_pivot_then_read``, ``top_error_read_then_pivot``; one
-       order-dependent tie remains (:doc:`interface`, Errors)
+       ``top_error_pivot_then_read``, ``top_error_read_then_pivot``, and
+       the twelve ``top_tie_*`` cases, one for each pair of errors that can
+       tie at one stop position, in both orders of detection
    * - 6
      - A factorization left running when a job ends early publishes stale R
        into the next job's context.
@@ -132,11 +134,11 @@ Rows 13 to 17 came from a second reading of the plan.
        inwards.
      - serious
      - Each level's metric subtracts its rho-weighted symbol energy plus a
-       constant; slicing uses the corrected scale ``e_ll``
-       (:doc:`detection`).
-     - ``model_selftest_full``, which still fails its 1 LSB limit (up to
-       3.5 LSB) because the weight is published in Q2.16; listed as a known
-       issue
+       constant; slicing uses the corrected scale ``e_ll``, formed from a
+       weight carried in Q2.24 (:doc:`detection`, :doc:`preprocessing`).
+     - ``model_selftest_full`` (regularized metric within 1 LSB of floating
+       point, also swept over rho, noise level and modulation mix) and the
+       five ``top_accuracy_*`` cases on the block's egress
    * - 15
      - Metrics that saturate just above the clip range collapse the ML leaf
        on noisy 8-layer vectors.
@@ -152,8 +154,8 @@ Rows 13 to 17 came from a second reading of the plan.
      - At T = 16 the radius also keeps nodes below the clip radius and below
        some bit's counter metric (:doc:`detection`).
      - ``unit_tse_big`` (clipped max-log at T = 16 against exhaustive
-       search) and ``model_selftest`` (LLRs within 2 LSB of floating-point
-       max-log); no accuracy run on RTL output yet
+       search), and the five ``top_accuracy_*`` cases (LLRs of the block's
+       egress within 2 LSB of floating-point max-log)
    * - 17
      - An abort written for job 5 arrives after job 5 closed and kills job 6.
      - serious

@@ -447,7 +447,9 @@ Interface and timing
      - job constants, held for the whole job, and a one-cycle start pulse
    * - ``job_stop_i``
      - in
-     - the job's current stop position
+     - the job's fetch limit (``job_fetch_limit_o`` of the job unit): the
+       stop position, or one past it while a channel error can still replace
+       the kept code (:doc:`interface`, Errors)
    * - ``start_valid_i``, ``start_ready_o``
      - in, out
      - channel start with ``start_ctx_i``, ``start_channel_i`` and
