@@ -10,6 +10,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 
 SUMMARY = re.compile(r"^(?:\w+:\s*)?(\d+) passed, (\d+) failed", re.MULTILINE)
 # A row whose test column holds this word is settled by dv/mutants/eqy/<id>.eqy
@@ -174,6 +175,13 @@ def run_proof(row, root, build):
     return "survived", f"{proof.relative_to(root)} ended {status}, not proved (log {log})"
 
 
+def timed(function, *args):
+    """Return the outcome and detail of a run, with its wall-clock time added."""
+    start = time.monotonic()
+    outcome, detail = function(*args)
+    return outcome, f"{detail}, {time.monotonic() - start:.0f} s"
+
+
 def run_mutant(row, tests, root, build):
     """Return (outcome, detail) of the row's test on a mutated copy."""
     if row["test"] == PROOF:
@@ -215,6 +223,7 @@ def main():
     parser.add_argument("--only", nargs="*", help="mutant ids")
     args = parser.parse_args()
 
+    started = time.monotonic()
     root = pathlib.Path.cwd()
     build = root / args.build
     build.mkdir(parents=True, exist_ok=True)
@@ -243,12 +252,12 @@ def main():
         # Start the proofs first, since they take longest
         for row in rows:
             if row["test"] == PROOF:
-                futures[pool.submit(run_mutant, row, tests, root, build)] = ("mutant", row["id"])
+                futures[pool.submit(timed, run_mutant, row, tests, root, build)] = ("mutant", row["id"])
         for test in baseline_tests:
-            futures[pool.submit(run_baseline, test, tests, root, build)] = ("baseline", test)
+            futures[pool.submit(timed, run_baseline, test, tests, root, build)] = ("baseline", test)
         for row in rows:
             if row["test"] != PROOF:
-                futures[pool.submit(run_mutant, row, tests, root, build)] = ("mutant", row["id"])
+                futures[pool.submit(timed, run_mutant, row, tests, root, build)] = ("mutant", row["id"])
         for future in concurrent.futures.as_completed(futures):
             kind, name = futures[future]
             outcome, detail = future.result()
@@ -275,6 +284,7 @@ def main():
     print("mutants: " + ", ".join(f"{counts.get(key, 0)} {key}" for key in order))
     passed = sum(counts.get(key, 0) for key in ("killed", "proved", "waived"))
     failed = len(failures) + len(problems)
+    print(f"mutants: run time {time.monotonic() - started:.0f} s")
     print(f"mutants: {passed} passed, {failed} failed")
     return 1 if failed else 0
 
