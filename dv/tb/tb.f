@@ -4,3 +4,4 @@ dv/tb/kur_axi_mem.sv
 dv/tb/kur_axis_source.sv
 dv/tb/kur_axis_sink.sv
 dv/tb/kur_tb.sv
+dv/tb/kur_dispatch_check.sv
