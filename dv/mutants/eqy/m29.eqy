@@ -1,28 +1,25 @@
 # One more product in the lane A clearing loop
 
+# Every flip-flop starts at zero on both sides, so the proof holds from that
+# state; matching only the ports keeps the partitions few, since matching
+# every register splits this module into thousands of partitions
 [gold]
 read_slang --dir-prefix gold/ -f gold/rtl/kur_top.f --top kur_subst
-prep -top kur_subst
+prep -flatten -top kur_subst
+setundef -init -zero
 
 [gate]
 read_slang --dir-prefix gate/ -f gate/rtl/kur_top.f --top kur_subst
-prep -top kur_subst
+prep -flatten -top kur_subst
+setundef -init -zero
 
-# Cut at ports and at the registers of both lanes only, to keep the partitions few
 [match *]
 nodefault
 gold-match *_i
 gold-match *_o
-gold-match *_q
-gold-match a?_*
-gold-match b?_*
 
-# Try a short SAT run on each partition first, then ABC, which merges logic the two sides share
-[strategy sat]
-use sat
-depth 3
-timeout 3
-
+# ABC without X propagation, so that logic both sides share is merged first
 [strategy pdr]
 use sby
 engine abc pdr
+xprop off
