@@ -680,3 +680,154 @@ run reaches:
    * - ``kur_tse_ctx.sv``, slicing scale clamped to 0 or to ``r_ll``
      - The corrected scale stays inside ``[0, r_ll]`` in every run.
      - the same kind of proof from the preprocessing formats
+
+Formal proofs
+-------------
+
+The harness ``dv/formal/kur_dispatch_fv.sv`` proves the dispatcher with its
+ledger, result arbiter and reorder buffer at a reorder depth of 4, with 2
+engines and a vector queue of 2. It drives the block through its ports. The
+source offers vectors in index order, at most 2^23 in a job, so that no tag
+wraps. Each engine claims any waiting vector whenever it likes and returns a
+record of one or two beats with any gaps. Budgets and credit limits stay
+below 16 and node counts below 32. A stand-in for the soft-output unit
+writes each record into its slot with the vector index plus one as its row,
+so that an unwritten row (zero) never looks like a vector. You run the
+proofs with:
+
+.. code-block:: sh
+
+   make formal
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 64
+
+   * - Task
+     - Mode
+     - Checks
+   * - ``safety``
+     - SAFETY_MODE
+     - every property of the table below except the two bounds
+   * - ``progress``
+     - bounded, 16 cycles
+     - with prompt engines and egress, a vector whose slot is free is
+       handed off within 6 cycles, and a written oldest slot starts leaving
+       within 5
+   * - ``reach``
+     - cover, 24 cycles
+     - three vectors out, hand-offs into reused slots with credit, and a
+       full wrap of the buffer with two-beat records and two-beat vectors
+
+SAFETY_TEXT
+
+Storage that is never reset starts at zero in the proof (``setundef -init
+-zero``): the queue and grant FIFO entries, the ledger's slot values, the
+reorder rows and read register, the arbiter's beat registers and the
+harness's own tables. The harness holds the block in reset in its first
+cycle, so every control register starts from its reset value. No behaviour
+depends on the zeros, because every one of these elements is read only after
+a write in the same job: a FIFO entry after its push, a slot value after the
+hand-off or credit write, a row after the write that marks the slot done,
+and a beat register only under its valid flag. The cases of the four-state
+simulator that start from unknown state (``sim4_x_start_*``) would show a
+read before a write as an unknown value.
+
+Every property of the proof also runs as a concurrent assertion in
+simulation, either at the end of an RTL module or in the checker
+``dv/tb/kur_dispatch_check.sv``, which ``dv/tb/tb.f`` binds into
+``kur_dispatch``. Both therefore run in every top-level case of ``make test``,
+in Verilator (``top_*``) and in the four-state simulator (``sim4_*``). The
+RTL assertions also run in the dispatch unit bench (``unit_dispatch``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Property of the proof
+     - Concurrent assertion
+   * - at most one engine gets a vector, and only a ready one
+     - ``kur_dispatch``: "vector handed to more than one engine", "hand-off
+       to an engine that is not ready"
+   * - vectors are handed off in index order
+     - ``kur_dispatch``: "vectors out of order at hand-off";
+       ``kur_dispatch_check``: "handed off as number"
+   * - vector ``v`` goes to slot ``v mod depth``
+     - ``kur_dispatch``: "slot is not the vector index modulo the depth"
+   * - a hand-off goes into a released slot
+     - ``kur_dispatch_check``: "hand-off into slot before its release";
+       ``kur_dispatch``: "hand-off into an occupied slot"
+   * - each cap equals the reference ledger's
+     - ``kur_dispatch_check``: "reference ledger gives"
+   * - no grant exceeds the credit limit
+     - ``kur_ledger``: "grant above the credit limit"
+   * - the oldest waiting record is served first
+     - ``kur_result_arb``: "passed over for a younger one"
+   * - a record's first beat carries cap minus nodes, at least zero
+     - ``kur_dispatch_check``: "returns credit"
+   * - no slot is written again before its release
+     - ``kur_rob``: "slot written twice before its release";
+       ``kur_dispatch_check``: "written while free or twice"
+   * - every vector leaves once, in order, with its own row and ``last``
+       on its last beat
+     - ``kur_dispatch_check``: "released out of order or unwritten", "with
+       none released or a wrong last", "differs from its row"
+   * - ``progress``: hand-off within 6 cycles
+     - ``kur_dispatch``: "ready engine left waiting with a vector offered";
+       ``kur_ledger``: "no cap one cycle after a slot became available"
+   * - ``progress``: release within 5 cycles
+     - ``kur_rob``: "oldest finished slot not released with room in the
+       buffer"
+
+The two ``progress`` bounds have no simulation twin of their own. Their
+assertions check the same rules cycle by cycle, from which the bounds
+follow for a prompt environment.
+
+Mutants
+-------
+
+The mutant run checks that the unit benches and the equivalence proofs
+catch one-line faults in the RTL. The faults are deliberate test bugs. Each
+one is applied to a copy of the tree under ``build/mutants/<id>/`` and never
+to the design itself. The table ``dv/mutants/mutants.tsv`` holds one row per
+fault, with the file and line, the old and new text and the check that
+settles it: a test of ``dv/tests/regression.list``, or ``eqy`` for a proof
+in ``dv/mutants/eqy/<id>.eqy``. Run it from the repository root:
+
+.. code-block:: sh
+
+   make mutants JOBS=3
+
+``dv/mutants/draw.py`` draws the rows, half from control logic and half from
+datapath lines. Rows are drawn and committed before any run, and a later
+draw only adds rows. A row counts as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Outcome
+     - When
+   * - killed
+     - its test fails on the mutated copy and passes on an unmutated copy;
+       a build error or a wall-clock time-out is never a kill, but a bench's
+       cycle watchdog is
+   * - proved
+     - eqy proves the mutated module equivalent to the original
+   * - waived
+     - the row survives and ``dv/mutants/waived.tsv`` gives the reason (at
+       most two rows)
+   * - survived
+     - the test passes, or the proof fails, stays undecided or times out
+       (1,500 s)
+   * - removed
+     - the mutated copy does not build, or the line is gone
+   * - error
+     - the test also fails without the mutant
+
+Killed, proved and waived rows pass, survivors and errors fail, and removed
+rows are not counted. The run ends with ``N passed, N failed`` and its run
+time. Each row names the fastest test that kills it. Every row of a file
+reached by a single unit bench uses that bench, and the Gram and Cholesky
+rows use the tolerance run because it builds the same bench as the exact
+run. A proof runs on the smallest module that holds the line.

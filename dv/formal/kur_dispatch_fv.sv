@@ -40,6 +40,7 @@ module kur_dispatch_fv
   localparam int unsigned PoolW = VecIdxW + BudgetW;
   localparam int unsigned HandoffBound = 6;
   localparam int unsigned ReleaseBound = 5;
+  localparam logic [TagW-1:0] SourceLimit = TagW'(1) << (TagW - 1);
 
   // ---------------------------------------------------------------------------
   // Reset, job start and job constants
@@ -164,7 +165,9 @@ module kur_dispatch_fv
   logic source_pending_q;
   logic [TagW-1:0] source_count_q;
 
-  assign zvec_valid = running && (source_pending_q || source_offer_i);
+  // A job holds at most 2^23 vectors, so no tag wraps
+  assign zvec_valid = running
+                    && (source_pending_q || (source_offer_i && source_count_q != SourceLimit));
 
   always_comb begin
     zvec = '0;
@@ -353,6 +356,14 @@ module kur_dispatch_fv
     if (rst_n && res_valid && res.first) assert (res.nodes == expected_credit);
   end
 
+  // No slot written again before its release, no grant above the limit
+  always_comb begin
+    if (rst_n) begin
+      if (rob_wr_valid_q) assert (!u_dispatch.u_rob.done_q[rob_wr_q.slot[1:0]]);
+      assert (u_dispatch.u_ledger.grant <= credit_limit_i);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
       written_q <= '0;
@@ -389,10 +400,23 @@ module kur_dispatch_fv
     end
   end
 
-  // Show how far the proof depth reaches: vectors out, and a hand-off into
-  // a reused slot with the credit of its earlier vector
+  // Track whether every record so far took two beats and every vector two egress beats
+  logic slow_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      slow_q <= 1'b1;
+    end else begin
+      if (!two_beat_vectors || (claim & ~engine_two_beats_i) != '0) slow_q <= 1'b0;
+    end
+  end
+
+  // Show how far the proof depth reaches: vectors out, a hand-off into a
+  // reused slot with the credit of its earlier vector, and the same reuse
+  // with two-beat records and vectors
   always_comb begin
     if (rst_n) begin
+      cover (slow_q && handoff && handoff_count_q == TagW'(Depth));
       cover (out_count_q == 1);
       cover (out_count_q == 2);
       cover (out_count_q == 3);
@@ -401,6 +425,257 @@ module kur_dispatch_fv
       cover (handoff && handoff_count_q == TagW'(Depth + 1));
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Invariants that make the safety checks inductive
+  // ---------------------------------------------------------------------------
+
+`ifdef INVARIANTS
+  localparam logic [TagW-1:0] TagDepth = TagW'(Depth);
+
+  logic [TagW-1:0] released;
+  logic [TagW-1:0] queued;
+  logic [TagW-1:0] stepped;
+  logic [Depth-1:0] used;
+  logic [Depth-1:0] held;
+  logic [Depth:0][PoolW-1:0] chain_pool;
+  logic [Depth-1:0][BudgetW-1:0] chain_grant;
+  logic [Depth-1:0][BudgetW-1:0] slot_credit_expected;
+  logic [1:0] lock_slot;
+
+  // Vectors read out of the reorder buffer, and vectors given a grant
+  assign released = out_count_q + TagW'(u_dispatch.u_rob.buffer_count_q);
+  assign queued = TagW'(u_dispatch.u_queue_low.count_q);
+  assign stepped = handoff_count_q + TagW'(u_dispatch.u_ledger.u_grant_fifo.count_q);
+
+  always_comb begin
+    for (int slot = 0; slot < Depth; slot++) begin
+      used[slot] = handoff_count_q > TagW'(slot);
+      held[slot] = used[slot] && slot_seq_q[slot] >= released;
+      slot_credit_expected[slot] = (slot_nodes_q[slot] > slot_cap_q[slot])
+          ? '0 : slot_cap_q[slot] - slot_nodes_q[slot];
+    end
+  end
+
+  // Slot of the engine the result arbiter is locked to
+  always_comb begin
+    lock_slot = '0;
+    for (int engine = 0; engine < Engines; engine++) begin
+      if (u_dispatch.u_result_arb.lock_engine_q[engine]) lock_slot = engine_slot_q[engine];
+    end
+  end
+
+  // Grants the reference ledger gives the vectors already stepped
+  always_comb begin
+    chain_pool[0] = pool_q;
+    for (int index = 0; index < Depth; index++) begin
+      automatic logic [TagW-1:0] vector = handoff_count_q + TagW'(index);
+      automatic logic [PoolW-1:0] total = chain_pool[index]
+          + ((vector >= TagDepth) ? PoolW'(slot_credit_q[vector[1:0]]) : '0);
+      automatic logic [PoolW-1:0] given = (total < PoolW'(credit_limit_i))
+          ? total : PoolW'(credit_limit_i);
+      chain_grant[index] = BudgetW'(given);
+      chain_pool[index+1] = total - given;
+    end
+  end
+
+  always_comb begin
+    if (age_q == 4'd1) begin
+      assert (source_count_q == '0 && handoff_count_q == '0 && out_count_q == '0);
+      assert (pool_q == '0 && awaiting_q == '0 && busy_q == '0 && present_q == '0);
+      assert (!rob_wr_valid_q && !out_second_q);
+      assert (!u_dispatch.u_result_arb.pipe_valid_q && !u_dispatch.u_result_arb.out_valid_q);
+      assert (!u_dispatch.u_result_arb.locked_q);
+    end
+    if (running) begin
+      // Vector queue
+      assert (u_dispatch.u_queue_low.count_q == u_dispatch.u_queue_high.count_q);
+      assert (u_dispatch.u_queue_low.rd_ptr_q == u_dispatch.u_queue_high.rd_ptr_q);
+      assert (u_dispatch.u_queue_low.wr_ptr_q == u_dispatch.u_queue_high.wr_ptr_q);
+      assert (u_dispatch.u_queue_low.count_q <= 2);
+      assert (u_dispatch.u_queue_low.wr_ptr_q
+              == u_dispatch.u_queue_low.rd_ptr_q + u_dispatch.u_queue_low.count_q[0]);
+      assert (source_count_q <= SourceLimit);
+      if (source_pending_q) assert (source_count_q != SourceLimit);
+      assert (source_count_q == handoff_count_q + queued);
+      for (int index = 0; index < 2; index++) begin
+        automatic logic pointer = u_dispatch.u_queue_low.rd_ptr_q + 1'(index);
+        automatic zvec_t entry = zvec_t'({u_dispatch.u_queue_high.entries_q[pointer],
+                                          u_dispatch.u_queue_low.entries_q[pointer]});
+        if (TagW'(index) < queued) assert (entry.seq == handoff_count_q + TagW'(index));
+      end
+
+      // Counters and pointers of the ledger
+      assert (u_dispatch.handoff_count_q == handoff_count_q);
+      assert (u_dispatch.u_ledger.handoff_slot_q == handoff_count_q[1:0]);
+      assert (u_dispatch.u_ledger.u_grant_fifo.count_q <= 4);
+      assert (u_dispatch.u_ledger.u_grant_fifo.wr_ptr_q
+              == u_dispatch.u_ledger.u_grant_fifo.rd_ptr_q
+                 + 2'(u_dispatch.u_ledger.u_grant_fifo.count_q));
+      assert (u_dispatch.u_ledger.step_slot_q == stepped[1:0]);
+      assert (u_dispatch.u_ledger.wrapped_q == (stepped >= TagDepth));
+      assert (released <= handoff_count_q && stepped - released <= TagDepth);
+      assert (TagW'(u_dispatch.u_ledger.ahead_q) == stepped - released);
+      for (int index = 0; index < Depth; index++) begin
+        automatic logic [1:0] pointer = u_dispatch.u_ledger.u_grant_fifo.rd_ptr_q + 2'(index);
+        if (TagW'(index) < stepped - handoff_count_q) begin
+          assert (u_dispatch.u_ledger.u_grant_fifo.entries_q[pointer] == chain_grant[index]);
+        end
+      end
+      assert (u_dispatch.u_ledger.pool_q
+              == chain_pool[u_dispatch.u_ledger.u_grant_fifo.count_q]);
+      // Each step adds less than 2^16 of credit, so the pool never wraps
+      assert (pool_q <= {handoff_count_q, BudgetW'(0)});
+      assert (u_dispatch.u_ledger.pool_q <= {stepped, BudgetW'(0)});
+
+      // Each slot holds its latest vector; caps until the write, then credits
+      for (int slot = 0; slot < Depth; slot++) begin
+        if (used[slot]) begin
+          assert (slot_seq_q[slot][1:0] == 2'(slot));
+          assert (slot_seq_q[slot] < handoff_count_q);
+          assert (slot_seq_q[slot] + TagDepth >= handoff_count_q);
+        end
+        if (u_dispatch.u_rob.done_q[slot]) begin
+          assert (held[slot]);
+          assert (u_dispatch.u_rob.u_ram.gen_flops.mem_q[slot][TagW-1:0]
+                  == slot_seq_q[slot] + 1'b1);
+        end
+        if (held[slot] && !u_dispatch.u_rob.done_q[slot]) begin
+          assert (u_dispatch.u_ledger.slot_value_q[slot] == slot_cap_q[slot]);
+        end
+        if (used[slot] && (!held[slot] || u_dispatch.u_rob.done_q[slot])) begin
+          assert (u_dispatch.u_ledger.slot_value_q[slot] == slot_credit_q[slot]);
+        end
+        if (awaiting_q[slot]) begin
+          assert (held[slot] && !u_dispatch.u_rob.done_q[slot]);
+          for (int engine = 0; engine < Engines; engine++) begin
+            assert (!busy_q[engine] || engine_slot_q[engine] != 2'(slot));
+          end
+        end
+      end
+
+      // Engines
+      for (int engine = 0; engine < Engines; engine++) begin
+        if (present_q[engine]) assert (busy_q[engine]);
+        if (busy_q[engine] && second_q[engine]) assert (two_beats_q[engine]);
+        if (busy_q[engine]) begin
+          assert (held[engine_slot_q[engine]]);
+          assert (!u_dispatch.u_rob.done_q[engine_slot_q[engine]]);
+          assert (slot_nodes_q[engine_slot_q[engine]] == engine_nodes_q[engine]);
+        end
+      end
+      if (busy_q == '1) assert (engine_slot_q[0] != engine_slot_q[1]);
+
+      // Result arbiter: a record stays locked to its engine until its last beat
+      if (u_dispatch.u_result_arb.locked_q) begin
+        assert (u_dispatch.u_result_arb.lock_engine_q == 2'b01
+                || u_dispatch.u_result_arb.lock_engine_q == 2'b10);
+        for (int engine = 0; engine < Engines; engine++) begin
+          if (u_dispatch.u_result_arb.lock_engine_q[engine]) begin
+            assert (busy_q[engine] && second_q[engine]);
+          end
+        end
+      end
+      for (int engine = 0; engine < Engines; engine++) begin
+        if (busy_q[engine] && second_q[engine]) begin
+          assert (u_dispatch.u_result_arb.locked_q
+                  && u_dispatch.u_result_arb.lock_engine_q[engine]);
+        end
+      end
+      if (u_dispatch.u_result_arb.pipe_valid_q) begin
+        automatic res_beat_t beat = u_dispatch.u_result_arb.pipe_q;
+        assert (held[beat.slot[1:0]] && !u_dispatch.u_rob.done_q[beat.slot[1:0]]);
+        assert (!awaiting_q[beat.slot[1:0]]);
+        if (beat.first) assert (beat.nodes == slot_nodes_q[beat.slot[1:0]]);
+        for (int engine = 0; engine < Engines; engine++) begin
+          if (busy_q[engine]) assert (engine_slot_q[engine] != beat.slot[1:0] || !beat.last);
+        end
+        if (!beat.last) assert (u_dispatch.u_result_arb.locked_q && lock_slot == beat.slot[1:0]);
+      end
+      if (u_dispatch.u_result_arb.out_valid_q) begin
+        automatic res_beat_t beat = u_dispatch.u_result_arb.out_q;
+        assert (held[beat.slot[1:0]] && !u_dispatch.u_rob.done_q[beat.slot[1:0]]);
+        assert (!awaiting_q[beat.slot[1:0]]);
+        if (beat.first) assert (beat.nodes == slot_credit_expected[beat.slot[1:0]]);
+        if (!beat.first) assert (credit_hold_q == slot_credit_expected[beat.slot[1:0]]);
+        for (int engine = 0; engine < Engines; engine++) begin
+          if (busy_q[engine]) assert (engine_slot_q[engine] != beat.slot[1:0] || !beat.last);
+        end
+        if (u_dispatch.u_result_arb.pipe_valid_q) begin
+          if (!beat.last) begin
+            assert (u_dispatch.u_result_arb.pipe_q.slot[1:0] == beat.slot[1:0]);
+            assert (!u_dispatch.u_result_arb.pipe_q.first && u_dispatch.u_result_arb.pipe_q.last);
+          end else begin
+            assert (u_dispatch.u_result_arb.pipe_q.slot[1:0] != beat.slot[1:0]);
+            assert (u_dispatch.u_result_arb.pipe_q.first);
+          end
+        end else if (!beat.last) begin
+          assert (u_dispatch.u_result_arb.locked_q && lock_slot == beat.slot[1:0]);
+        end
+      end
+      if (u_dispatch.u_result_arb.pipe_valid_q && !u_dispatch.u_result_arb.pipe_q.first
+          && !u_dispatch.u_result_arb.out_valid_q) begin
+        assert (credit_hold_q
+                == slot_credit_expected[u_dispatch.u_result_arb.pipe_q.slot[1:0]]);
+      end
+      for (int engine = 0; engine < Engines; engine++) begin
+        if (busy_q[engine] && second_q[engine] && !u_dispatch.u_result_arb.pipe_valid_q
+            && !u_dispatch.u_result_arb.out_valid_q) begin
+          assert (credit_hold_q == slot_credit_expected[engine_slot_q[engine]]);
+        end
+        // The first beat of a record whose second beat waits is the latest beat taken
+        if (busy_q[engine] && second_q[engine] && u_dispatch.u_result_arb.pipe_valid_q) begin
+          assert (u_dispatch.u_result_arb.pipe_q.first && !u_dispatch.u_result_arb.pipe_q.last);
+          assert (u_dispatch.u_result_arb.pipe_q.slot[1:0] == engine_slot_q[engine]);
+        end
+        if (busy_q[engine] && second_q[engine] && !u_dispatch.u_result_arb.pipe_valid_q
+            && u_dispatch.u_result_arb.out_valid_q) begin
+          assert (u_dispatch.u_result_arb.out_q.first && !u_dispatch.u_result_arb.out_q.last);
+          assert (u_dispatch.u_result_arb.out_q.slot[1:0] == engine_slot_q[engine]);
+        end
+      end
+
+      // Reorder write in flight
+      if (rob_wr_valid_q) begin
+        assert (held[rob_wr_q.slot[1:0]] && !u_dispatch.u_rob.done_q[rob_wr_q.slot[1:0]]);
+        assert (!awaiting_q[rob_wr_q.slot[1:0]]);
+        assert (rob_wr_q.llr[TagW-1:0] == slot_seq_q[rob_wr_q.slot[1:0]] + 1'b1);
+        assert (rob_wr_q.credit == slot_credit_expected[rob_wr_q.slot[1:0]]);
+        for (int engine = 0; engine < Engines; engine++) begin
+          assert (!busy_q[engine] || engine_slot_q[engine] != rob_wr_q.slot[1:0]);
+        end
+        if (u_dispatch.u_result_arb.pipe_valid_q) begin
+          assert (u_dispatch.u_result_arb.pipe_q.slot[1:0] != rob_wr_q.slot[1:0]);
+        end
+        if (u_dispatch.u_result_arb.out_valid_q) begin
+          assert (u_dispatch.u_result_arb.out_q.slot[1:0] != rob_wr_q.slot[1:0]);
+        end
+      end
+
+      // Reorder buffer: release pointer, rows read, egress buffer
+      assert (u_dispatch.u_rob.release_slot_q == released[1:0]);
+      assert (u_dispatch.u_rob.two_beats_q == two_beat_vectors);
+      assert (u_dispatch.u_rob.buffer_count_q <= 2);
+      assert (u_dispatch.u_rob.buffer_count_q
+              == u_dispatch.u_rob.u_buffer.count_q + 2'(u_dispatch.u_rob.read_pending_q));
+      assert (u_dispatch.u_rob.u_buffer.wr_ptr_q
+              == u_dispatch.u_rob.u_buffer.rd_ptr_q + u_dispatch.u_rob.u_buffer.count_q[0]);
+      assert (u_dispatch.u_rob.second_beat_q == out_second_q);
+      if (out_second_q) assert (two_beat_vectors && u_dispatch.u_rob.u_buffer.count_q != '0);
+      for (int index = 0; index < 2; index++) begin
+        automatic logic pointer = u_dispatch.u_rob.u_buffer.rd_ptr_q + 1'(index);
+        if (2'(index) < u_dispatch.u_rob.u_buffer.count_q) begin
+          assert (u_dispatch.u_rob.u_buffer.entries_q[pointer][TagW-1:0]
+                  == out_count_q + TagW'(index) + 1'b1);
+        end
+      end
+      if (u_dispatch.u_rob.read_pending_q) begin
+        assert (u_dispatch.u_rob.read_row[TagW-1:0]
+                == out_count_q + TagW'(u_dispatch.u_rob.u_buffer.count_q) + 1'b1);
+      end
+    end
+  end
+`endif
 
   // ---------------------------------------------------------------------------
   // Progress within a bound, with a prompt environment
