@@ -13,7 +13,7 @@ TOP := kur_top
 TOP_LIST := rtl/kur_top.f
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP)
 
-.PHONY: all lint elab tb cases test coverage formal mutants model-selftest synth clean
+.PHONY: all lint elab tb cases test coverage formal formal-induction mutants model-selftest synth clean
 
 all: lint elab test
 
@@ -68,7 +68,13 @@ coverage:
 # Bounded proofs of the dispatcher, ledger and reorder buffer
 formal:
 	mkdir -p $(BUILD)/formal
-	cd dv/formal && sby -f --prefix ../../$(BUILD)/formal/kur_dispatch kur_dispatch.sby
+	cd dv/formal && sby -f --prefix ../../$(BUILD)/formal/kur_dispatch kur_dispatch.sby \
+		safety progress reach
+
+# Unbounded proof of the safety properties, too long for CI
+formal-induction:
+	mkdir -p $(BUILD)/formal
+	cd dv/formal && sby -f --prefix ../../$(BUILD)/formal/kur_dispatch kur_dispatch.sby induction
 
 # One-line RTL faults, each run against the test that must catch it
 mutants:

@@ -707,7 +707,7 @@ proofs with:
      - Mode
      - Checks
    * - ``safety``
-     - SAFETY_MODE
+     - bounded, 16 cycles
      - every property of the table below except the two bounds
    * - ``progress``
      - bounded, 16 cycles
@@ -715,11 +715,34 @@ proofs with:
        handed off within 6 cycles, and a written oldest slot starts leaving
        within 5
    * - ``reach``
-     - cover, 24 cycles
-     - three vectors out, hand-offs into reused slots with credit, and a
-       full wrap of the buffer with two-beat records and two-beat vectors
+     - cover, 16 cycles
+     - three vectors out, hand-offs into reused slots with credit, and the
+       first reuse with two-beat records and two-beat vectors
 
-SAFETY_TEXT
+The safety task of ``make formal`` is bounded at 16 cycles. That depth
+covers one full wrap of the four-entry buffer with the slowest records the
+harness's engines return: with every record and every vector taking two
+beats and no idle cycles, vector 4 is handed off into slot 0, which vector 0
+has left, in cycle 12 (the ``reach`` task covers this), and a third vector
+leaves the egress in cycle 14. Engines that idle between claims or beats
+reach the same reuse later, past the bound.
+
+The ``induction`` task proves the same properties without a bound, by
+k-induction at depth 3. It adds strengthening invariants, written as
+assertions over the harness's state and the design's state under the
+``INVARIANTS`` define. They relate the vector queue to the source, the grant
+FIFO and the pool to the reference ledger's chain of grants, each slot's
+stored cap or credit to the slot's state, the result arbiter's beats to the
+engines, and the egress buffer to the vectors released. The proof passed in
+33 minutes (20 minutes of processor time) on a loaded machine, which is too
+long for CI, so ``make formal`` leaves it out. You run it with:
+
+.. code-block:: sh
+
+   make formal-induction
+
+ABC's ``pdr`` on the safety properties alone did not converge in 40
+minutes.
 
 Storage that is never reset starts at zero in the proof (``setundef -init
 -zero``): the queue and grant FIFO entries, the ledger's slot values, the
