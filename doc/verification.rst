@@ -850,7 +850,9 @@ draw only adds rows. A row counts as follows:
 
 Killed, proved and waived rows pass, survivors and errors fail, and removed
 rows are not counted. The run ends with ``N passed, N failed`` and its run
-time. Each row names the fastest test that kills it. Every row of a file
-reached by a single unit bench uses that bench, and the Gram and Cholesky
-rows use the tolerance run because it builds the same bench as the exact
-run. A proof runs on the smallest module that holds the line.
+time. Each row names the fastest test that kills it. Only the unit benches
+qualify, because building the top-level testbench for each copy would take
+longer than the whole run. Every mutated file is reached by a single unit
+bench, and the Gram and Cholesky rows use the tolerance run, which builds
+the same bench as the exact run. A proof runs on the smallest module that
+holds the line.
