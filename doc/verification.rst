@@ -733,9 +733,10 @@ assertions over the harness's state and the design's state under the
 ``INVARIANTS`` define. They relate the vector queue to the source, the grant
 FIFO and the pool to the reference ledger's chain of grants, each slot's
 stored cap or credit to the slot's state, the result arbiter's beats to the
-engines, and the egress buffer to the vectors released. The proof passed in
-33 minutes (20 minutes of processor time) on a loaded machine, which is too
-long for CI, so ``make formal`` leaves it out. You run it with:
+engines, and the egress buffer to the vectors released. The proof passes
+(``make formal-induction``, 27 minutes and 18 minutes of processor time on a
+loaded machine), which is too long for CI, so ``make formal`` leaves it
+out. You run it with:
 
 .. code-block:: sh
 
