@@ -857,3 +857,43 @@ longer than the whole run. Every mutated file is reached by a single unit
 bench, and the Gram and Cholesky rows use the tolerance run, which builds
 the same bench as the exact run. A proof runs on the smallest module that
 holds the line.
+
+Results
+~~~~~~~
+
+The last run of ``make mutants JOBS=3`` took 68 minutes on a loaded 8-core
+machine and ended ``25 passed, 5 failed``. Of the 32 rows, 22 are killed by
+unit benches, 1 is proved equivalent (``m24``), 2 are waived (``m10``,
+``m19``) and 2 are removed (``m02`` does not build, and the line of
+``m16`` is gone). The 5 failures are proofs that did not finish, so they
+count as survivors:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Row
+     - Line
+     - Outcome
+   * - ``m17``
+     - ``kur_soft_output.sv``, wider shift operand
+     - time-out at 1,500 s (proved in an earlier run on a less loaded
+       machine)
+   * - ``m27``
+     - ``kur_chol_array.sv``, one more loop pass
+     - time-out at 1,500 s (proved in an earlier run on a less loaded
+       machine)
+   * - ``m29``
+     - ``kur_subst.sv``, one more loop pass
+     - time-out at 1,500 s
+   * - ``m23``, ``m25``
+     - ``kur_tse_update.sv``, tie in the radius choice and one more loop
+       pass
+     - no result
+
+Each of the three loop mutants only adds an out-of-range write or a read
+that no enabled path uses, and elaboration gives ``m29`` the same netlist as
+the original. The proofs still do not finish: matching every register splits
+``kur_subst`` into about 400 partitions and ``kur_tse_update`` into about
+7,000, and matching only the ports leaves sequential proofs over the whole
+module that ABC's ``pdr`` did not close within 1,500 s.
