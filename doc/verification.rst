@@ -723,9 +723,9 @@ The safety task of ``make formal`` is bounded at 16 cycles. That depth
 covers one full wrap of the four-entry buffer with the slowest records the
 harness's engines return: with every record and every vector taking two
 beats and no idle cycles, vector 4 is handed off into slot 0, which vector 0
-has left, in cycle 12 (the ``reach`` task covers this), and a third vector
-leaves the egress in cycle 14. Engines that idle between claims or beats
-reach the same reuse later, past the bound.
+has left, in cycle 12 (the ``reach`` task covers this). Engines that idle
+between claims or beats reach the same reuse later, possibly past the bound,
+which the ``induction`` task below covers.
 
 The ``induction`` task proves the same properties without a bound, by
 k-induction at depth 3. It adds strengthening invariants, written as
@@ -754,7 +754,7 @@ depends on the zeros, because every one of these elements is read only after
 a write in the same job: a FIFO entry after its push, a slot value after the
 hand-off or credit write, a row after the write that marks the slot done,
 and a beat register only under its valid flag. The cases of the four-state
-simulator that start from unknown state (``sim4_x_start_*``) would show a
+simulator that start from unknown state (``sim4_x_start_*``) can show a
 read before a write as an unknown value.
 
 Every property of the proof also runs as a concurrent assertion in
