@@ -733,17 +733,18 @@ assertions over the harness's state and the design's state under the
 ``INVARIANTS`` define. They relate the vector queue to the source, the grant
 FIFO and the pool to the reference ledger's chain of grants, each slot's
 stored cap or credit to the slot's state, the result arbiter's beats to the
-engines, and the egress buffer to the vectors released. The proof passes
-(``make formal-induction``, 27 minutes and 18 minutes of processor time on a
-loaded machine), which is too long for CI, so ``make formal`` leaves it
-out. You run it with:
+engines, and the egress buffer to the vectors released. The proof passes.
+``make formal-induction`` took 27 minutes on a loaded machine (18 minutes of
+processor time), too long for CI, so ``make formal`` leaves it out. You run
+it with:
 
 .. code-block:: sh
 
    make formal-induction
 
-ABC's ``pdr`` on the safety properties alone did not converge in 40
-minutes.
+ABC's ``pdr`` on the safety properties without the invariants did not
+converge in 40 minutes, nor in 23 minutes once the job-length limit was in
+the harness.
 
 Storage that is never reset starts at zero in the proof (``setundef -init
 -zero``): the queue and grant FIFO entries, the ledger's slot values, the
