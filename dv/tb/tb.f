@@ -5,3 +5,4 @@ dv/tb/kur_axis_source.sv
 dv/tb/kur_axis_sink.sv
 dv/tb/kur_slot_hold_mon.sv
 dv/tb/kur_tb.sv
+dv/tb/kur_dispatch_check.sv
