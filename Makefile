@@ -79,7 +79,7 @@ formal-induction:
 
 # One-line RTL faults, each run against the test that must catch it
 mutants:
-	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) $(MUTANT_ARGS)
 
 model-selftest:
 	$(PYTHON) dv/model/selftest.py

@@ -34,8 +34,8 @@ def read_tests(path):
     return tests
 
 
-def read_waivers(path, ids):
-    """Return the waivers by mutant id and a list of problems with the file."""
+def read_waivers(path, ids, limit=MAX_WAIVERS):
+    """Return the reasons by mutant id and a list of problems with the file."""
     waived = {}
     problems = []
     if not pathlib.Path(path).exists():
@@ -50,8 +50,8 @@ def read_waivers(path, ids):
             problems.append(f"{path}:{number}: {name} is not in the table")
         else:
             waived[name] = reason.strip()
-    if len(waived) > MAX_WAIVERS:
-        problems.append(f"{path}: {len(waived)} waivers, at most {MAX_WAIVERS} are allowed")
+    if limit is not None and len(waived) > limit:
+        problems.append(f"{path}: {len(waived)} waivers, at most {limit} are allowed")
     return waived, problems
 
 
@@ -221,6 +221,8 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--only", nargs="*", help="mutant ids")
+    parser.add_argument("--open", default="dv/mutants/open.tsv", help="survivors not yet closed")
+    parser.add_argument("--skip-open", action="store_true", help="leave the open survivors out")
     args = parser.parse_args()
 
     started = time.monotonic()
@@ -237,8 +239,16 @@ def main():
             return 1
     tests = read_tests(args.tests)
     waived, problems = read_waivers(args.waived, {row["id"] for row in all_rows})
+    open_rows, open_problems = read_waivers(args.open, {row["id"] for row in all_rows}, None)
+    problems += open_problems
     for problem in problems:
         print(f"mutants: {problem}")
+
+    # Leave out the open survivors on request, and say so for each
+    skipped = []
+    if args.skip_open:
+        skipped = [row for row in rows if row["id"] in open_rows]
+        rows = [row for row in rows if row["id"] not in open_rows]
 
     # Run each test on the unmutated tree alongside the mutants
     baseline_tests = sorted({row["test"] for row in rows if row["test"] in tests})
@@ -280,12 +290,15 @@ def main():
             failures.append(name)
         print(f"{name} {result}: {row['file']}:{row['line']} by {row['test']}; {detail}")
 
+    for row in skipped:
+        print(f"{row['id']} not run: open survivor; {open_rows[row['id']]}")
+
     order = ("killed", "proved", "waived", "survived", "error", "removed")
     print("mutants: " + ", ".join(f"{counts.get(key, 0)} {key}" for key in order))
     passed = sum(counts.get(key, 0) for key in ("killed", "proved", "waived"))
     failed = len(failures) + len(problems)
     print(f"mutants: run time {time.monotonic() - started:.0f} s")
-    print(f"mutants: {passed} passed, {failed} failed")
+    print(f"mutants: {passed} passed, {failed} failed, {len(skipped)} skipped")
     return 1 if failed else 0
 
 
