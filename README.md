@@ -58,89 +58,118 @@ RAM macros), `make elab` reads the whole design through synthesis
 elaboration and refuses latches, loops, undriven and multiply driven nets,
 and `make test` builds the top-level testbench, generates every case from
 the reference model and runs the regression of `dv/tests/regression.list`
-(unit benches, top-level cases, random and unknown initial state in both
-simulators, and the three rate runs). Tests listed in
+(unit benches, top-level cases, the error-tie, accuracy and rate runs, and
+random and unknown initial state in both simulators). Tests listed in
 `dv/tests/known_failures.list` run and are reported but do not fail the
-build. CI (`.ci/run`) runs the test command and then the longer checks:
-`make formal` (bounded proofs of the dispatcher, ledger and reorder buffer),
-and `make coverage` (line, branch and cover point coverage, at least 90
-percent). `make mutants` runs the one-line faults of
-`dv/mutants/mutants.tsv`; it is not yet part of CI (see the known issues).
-`make synth` synthesizes the design at the ASAP7 slow corner, and `make
-synth-units` and `make pnr` synthesize and lay out units one by one; these
-run outside CI.
-The tools behind each step are listed in `tools/README.rst`.
+build.
+
+CI (`.ci/run`) runs the test command and then the longer checks, printing
+the run time of each step: `make formal` (bounded proofs of the dispatcher,
+ledger and reorder buffer), `make coverage` (line, branch and cover point
+coverage, at least 90 percent) and `make mutants` (the one-line faults of
+`dv/mutants/mutants.tsv`). CI leaves out the mutants listed in
+`dv/mutants/open.tsv`, whose equivalence proofs have not finished, and the
+run names each of them with its reason.
+
+These run outside CI: `make formal-induction` (the unbounded proof),
+`make model-selftest` (the model against its floating-point references),
+`make synth` (the whole block at the ASAP7 slow corner), `make synth-units`
+and `make pnr` (units synthesized and laid out one by one), and
+`make synth-reduced`, `make gate-top` and `make gate-reset` (gate-level
+simulation of the block netlist). `syn/README.rst` describes synthesis and
+layout, and `tools/README.rst` lists the tools behind each step.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| uplink, 8 layers 64-QAM, 32 antennas, budget 48, channel every 96 vectors, 16,384 vectors | at most 4.4 cycles a vector | 4.139 cycles a vector, 80.4 % of vectors at their cap, bit-exact | `make test` (`top_rate_ul_8x64`) |
+| uplink, 8 layers 64-QAM, 32 antennas, budget 48, channel every 96 vectors, 16,384 vectors | at most 4.4 cycles a vector | 4.138 cycles a vector, 80.4 % of vectors at their cap, bit-exact | `make test` (`top_rate_ul_8x64`) |
 | uplink, 4 layers 64-QAM, budget 24, same conditions | at most 2.2 | 2.132, 70.9 % at their cap, bit-exact | `make test` (`top_rate_ul_4x64`) |
 | downlink, 8 layers, 32 antennas, 16,384 vectors | at most 4.4 | 4.025, bit-exact | `make test` (`top_rate_dl_8`) |
+| longest reorder slot hold in the uplink rate runs | at most 0.8 x 128 vector periods (450.56 and 225.28 cycles) | 431 at 8 layers; 226 at 4 layers (above, see known issues) | `make test` (`top_slot_hold_ul_8x64`, `top_slot_hold_ul_4x64`) |
+| LLR accuracy, T = 16 no cap, 4 layers 16-QAM at 3 dB, 8 antennas, rho = N0, LLR scale 8 a nat, clip 127, 10,000 vectors | at least 99 % of LLRs within 2 LSB of floating-point max-log; hard decisions equal to floating-point ML on at least 99.9 % of vectors | 100.000 % within 2 LSB; 99.99 % of hard decisions; 163.6 nodes a vector | `make test` (`top_accuracy_16qam_3db`) |
+| same, 4 layers 16-QAM at 8 dB | same | 100.000 %; 100 %; 18.0 nodes | `make test` (`top_accuracy_16qam_8db`) |
+| same, 3 layers 64-QAM at 8 dB | same | 100.000 %; 99.98 %; 86.1 nodes | `make test` (`top_accuracy_64qam_8db`) |
+| same, 3 layers 64-QAM at 14 dB | same | 100.000 %; 99.99 %; 10.1 nodes | `make test` (`top_accuracy_64qam_14db`) |
+| same, QPSK, 256-QAM, QPSK and 256-QAM layers at 20 dB | same | 99.826 % (largest error 5.28 LSB); 99.97 %; 5.0 nodes | `make test` (`top_accuracy_mixed_20db`) |
+| egress hard decisions and LLRs against fixed-point exhaustive ML and clipped max-log, same five runs | equal on every vector | equal on all 50,000 vectors | `make test` (`top_accuracy_*`) |
+| regularized uplink metric against floating point, rho = N0, mixed QPSK and 256-QAM | below 1 LLR LSB | 0.311 LSB (seed 1); 0.390 LSB over rho from 0.01 to 100 N0, two noise levels and three modulation mixes | `make model-selftest` |
 | Gram and Cholesky, 8 layers 32 antennas (4 layers) | at most 384 (192) cycles a channel | 324 (177) | `make test` (`unit_gram_chol_tolerance`) |
 | precoder EVM against a floating-point regularized zero-forcing precoder, condition number up to 30 | at most -40 dB | -60.1 dB worst | `make test` (`unit_linear`) |
-| Gram and Cholesky results against the reference model, 214 channels | bit-exact | bit-exact | `make test` (`unit_gram_chol_exact`) |
-| engine against fixed-point exhaustive ML and clipped max-log with no cap | equal | equal on 63 of 63 checks | `make test` (`unit_tse_big`) |
-| RTL line and branch coverage over the regression and unit benches | at least 90 % | 97.7 % lines, 95.6 % branches before exclusions (99.6 % and 99.4 % after 76 excluded points, each with its reason); all 68 cover points hit | `make coverage` |
-| bounded proofs of the dispatcher, ledger and reorder buffer (4-entry buffer, 2 engines) | pass | pass at depth 16 | `make formal` |
+| Gram and Cholesky results against the reference model, 217 channels | bit-exact | bit-exact | `make test` (`unit_gram_chol_exact`) |
+| engine against fixed-point exhaustive ML and clipped max-log with no cap | equal | equal | `make test` (`unit_tse_big`) |
+| RTL line and branch coverage over the regression and unit benches | at least 90 % | 97.6 % of lines and 95.6 % of branches before exclusions; 99.5 % and 99.3 % after 76 excluded points, each with its reason; 68 of 68 cover points hit | `make coverage` |
+| proofs of the dispatcher, ledger and reorder buffer (4-entry buffer, 2 engines) | pass | safety, progress and covers pass at depth 16 (`make formal`); safety proved unbounded by k-induction at depth 3 (`make formal-induction`) | `make formal`, `make formal-induction` |
+| one-line RTL faults | every row killed, proved or one of two waivers | 22 killed, 1 proved, 2 waived, 2 removed; 5 open (see known issues) | `make mutants` |
+| whole block at the ASAP7 slow corner, 3.0 ns | no negative slack | 3,778,323 cells (the twelve engines 2,999,196); worst setup slack -60 ps by the layout estimate (solver, see known issues), -499 ps by netlist timing; not met | `make synth` |
+| unit layouts, WC and BC corners, 3.0 ns | every net routed, no DRC, no negative slack, routed netlist equal to RTL | 9 of 11 units laid out; 8 pass every check (`kur_regs`, `kur_job`, `kur_dma`, `kur_context`, `kur_soft_output`, `kur_stream`, `kur_trisolve`, `kur_gram_chol`); `kur_dispatch` misses setup; the MAC array and the engine not laid out (see known issues and `syn/README.rst`) | `make pnr` |
+| block netlist with two engines, `ul_smoke` from random state | egress bit-exact | 33 of 33 checks, egress bit-exact | `make gate-top GATE_SIZE=reduced` |
+| block netlist with two engines from unknown state | every control output known after reset | 72 of 72 checks; 72 of 72 fail with the reset held off | `make gate-reset GATE_SIZE=reduced` |
 
-Synthesis and layout are described in `syn/README.rst`. With the engine
-built once, the whole design is about 3.75 million cells at the slow corner;
-that run is the kept-engine command in `syn/README.rst`, not yet a make
-target, and `make synth` (flat) did not finish within nine minutes on the
-shared machine. Five units (register unit, job unit, DMA, context store,
-soft-output unit) were laid out one by one and pass routing, both corners
-and equivalence (`make pnr`); the rest were not laid out (see the known
-issues).
+In the accuracy runs an LLR of 0 carries no sign, so the hard-decision
+figures are those of the fixed-point hypothesis, which the egress matches on
+every vector. The seven vectors of the 50,000 that differ from
+floating-point ML leave the egress with LLR 0 on the differing bits.
+`doc/verification.rst` (Accuracy runs) classifies each of them.
 
 ## Known issues
 
-- Timing at the slow corner before layout (the kept-engine synthesis of the
-  whole design in `syn/README.rst`): the MAC array misses 3.0 ns by
-  217 ps on the bank select into the multipliers (`kur_mac_bank.sv`, then
-  `kur_mac_array.sv`), and the path from the stream unit's admitted count
-  into the job unit's error selection misses by up to 669 ps under the
-  pessimistic area wire load (`kur_stream_admit.sv` into `kur_job.sv`); one
-  engine misses by 6 ps in its cost stage. Several units meet the clock by
-  under 20 ps. Found by the first synthesis of the whole design; not fixed.
-- Layout: `kur_stream` and `kur_dispatch` end with 6 and 3 router DRC faults
-  at the RAM macro pins; the Gram and Cholesky unit, the MAC array, the
-  solver and the engines were not laid out, and the engine has no reduced
-  size because its path count, layer count and tuple size are fixed in its
-  RTL. No top-level test has run on a netlist.
-- Area: about 3.75 million cells in all, of which the twelve engines are
-  about 3 million, the MAC array 0.33 million and the solver 0.16 million.
-- Regularized uplink metric: the regularization weight and the corrected
-  slicing scale are published in Q2.16, which leaves up to 3.5 LSB of LLR
-  error against a floating-point max-log with `rho > 0` on mixed QPSK and
-  256-QAM layers; the full model self-test fails its 1 LSB check
-  (`model_selftest_full`, listed in `dv/tests/known_failures.list`).
-- LLR accuracy and hard decisions were measured on the reference model,
-  which matches the RTL bit for bit on every case run, but not on RTL
-  output directly. Hard decisions at 3-layer 64-QAM and 8 dB are close to
-  the 99.9 percent limit: `make model-selftest` (seed 1) gives 99.93
-  percent, and runs of its checks on four more seeds gave 99.93 to 100
-  percent.
-- At 4 layers the longest time a vector holds its reorder slot is 226 cycles
-  against the design review's bound of about 225 (one vector of 16,384, with
-  oldest-first result arbitration; 241 with round robin), measured with a
-  monitor outside the repository; the testbench does not report slot-hold
-  times.
-- The formal proof of the dispatcher, ledger and reorder buffer is bounded
-  at 16 cycles (`make formal`); abc pdr timed out and k-induction needs
-  strengthening invariants that are not written.
-- On a tie between a channel read or pivot error and a stream or abort error
-  at the same stop position, the code depends on the order of detection
-  (`doc/interface.rst`, Errors).
-- Synthesis elaboration warns that 20 reads of the engine's six-entry path
-  arrays could pass their end; the path index wraps at five, so they do
-  not, but no assertion checks it yet.
-- Mutants are not yet in CI. Of the 30 drawn faults (`make mutants`,
-  `dv/mutants/README.rst`), 20 are killed by unit benches, 3 are proved
-  equivalent by eqy, 2 are waived with written reasons (`m10`, `m19`), and
-  2 left the table (one does not build, one line is gone). Three survive:
-  `m23` and `m25` in `kur_tse.sv` and `m29` in `kur_subst.sv` read as
-  equivalent, but their eqy proofs did not finish within 1,500 s, so they
-  count as failures, and the last whole-table run ends 25 passed, 3
-  failed. Two replacement rows are still to be drawn.
+- Timing of the whole block before layout (`make synth`, ASAP7 slow
+  corner, 3.0 ns): by the layout estimate the worst path misses by 60 ps,
+  the solver's scale of the residual by `1/r_ii` in one cycle
+  (`kur_subst.sv`, lane B). The solver laid out alone meets 3.0 ns at WC
+  with +276 ps (`make pnr-kur_trisolve`), so the estimate is pessimistic
+  there, but `make synth` fails on it. By netlist timing (ideal clock, wires
+  from the area, no buffer trees) the worst paths are the MAC array's output
+  scale multiply (`kur_mac_output.sv`, stage 7, -499 ps), its product stage
+  (-395 ps), the solver (-386 ps) and the DMA's 64-bit split address
+  (-365 ps). The earlier misses of the MAC array's bank select and of the
+  stream unit's admitted count into the job unit are fixed (registered):
+  `make synth-kur_job` and `make synth-kur_stream` meet 3.0 ns with +43 ps
+  and +351 ps. The engine meets 3.0 ns by the layout estimate (+23 ps) and
+  misses by 313 ps under the area wire load in its stage-1 cancellation sum
+  (`make synth-kur_tse`).
+- Layout: `kur_dispatch` routes with no DRC and is proved equal to its RTL,
+  but misses setup at `start_valid_o` by 425 ps at WC and 257 ps at BC
+  (`make pnr-kur_dispatch`). The engine's start ready is formed by logic,
+  crosses the floorplan, and returns as the dispatcher's start valid in the
+  same cycle. A register at the receiving side of the hand-off is needed
+  and not yet built.
+  The MAC array and the engine have not been laid out (about 335,000 and
+  250,000 cells, each needing the machine alone for its layout); both meet
+  3.0 ns alone by the synthesis layout estimate with their own port
+  constraints. The layouts of the job unit, the stream unit, the context
+  store, the register unit and the DMA were made before this release's
+  timing and error-tie changes to their RTL and have not been made again.
+- At 4 layers the longest time a vector holds its reorder slot is 226
+  cycles (vector 1986 of 16,384) against the bound of 0.8 x 128 x 2.2 =
+  225.28 cycles (`top_slot_hold_ul_4x64`, listed in
+  `dv/tests/known_failures.list`). At 8 layers it is 431 against 450.56.
+- Mutants: of 32 rows, 22 are killed, 1 is proved equivalent, 2 are waived
+  (`m10`, `m19`) and 2 are removed (`m02` does not build, the line of `m16`
+  is gone). The equivalence proofs of `m17`, `m23`, `m25`, `m27` and `m29`
+  have not finished within 1,500 s (two of them did once, in reruns), so
+  they count as survivors. They are listed in `dv/mutants/open.tsv`, which
+  CI leaves out by name. The last whole-table run (`make mutants JOBS=3`,
+  68 minutes on a loaded machine) ended 25 passed, 5 failed.
+- The unbounded proof of the dispatcher's safety properties
+  (`make formal-induction`) takes about 27 minutes and is not run in CI,
+  which runs the bounded proof at depth 16.
+- Gate-level simulation ran on a netlist of the block with two engines
+  (`make synth-reduced`), because the full netlist (3.78 million cells) did
+  not fit the machine for a top-level case. The full-size netlist has not
+  been simulated, and only `ul_smoke` has run at gate level.
+- Synthesis reports 283 register bits that came out constant; where such a
+  bit has no reset, synthesis takes it to power up at that constant, which
+  a simulation of the RTL from X does not.
+- Searches with no cap at 4-layer 16-QAM and 3 dB run at about 73 cycles a
+  vector against 13.6 from the engines' node rate alone. No rate is
+  specified for uncapped searches, and the difference has not been
+  analyzed.
+- At the mixed QPSK and 256-QAM accuracy point the largest LLR error is
+  5.28 LSB (99.826 % within 2 LSB); its cause has not been traced.
+
+## Release
+
+This is not yet release 1.0: the timing misses and the units not yet laid
+out above stand between the block and its release.
