@@ -139,7 +139,7 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   250,000 cells, each needing the machine alone for its layout); both meet
   3.0 ns alone by the synthesis layout estimate with their own port
   constraints. The layouts of the job unit, the stream unit, the context
-  store, the register unit and the DMA were made before this release's
+  store, the register unit and the DMA were made before the latest
   timing and error-tie changes to their RTL and have not been made again.
 - At 4 layers the longest time a vector holds its reorder slot is 226
   cycles (vector 1986 of 16,384) against the bound of 0.8 x 128 x 2.2 =
@@ -156,9 +156,10 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   (`make formal-induction`) takes about 27 minutes and is not run in CI,
   which runs the bounded proof at depth 16.
 - Gate-level simulation ran on a netlist of the block with two engines
-  (`make synth-reduced`), because the full netlist (3.78 million cells) did
-  not fit the machine for a top-level case. The full-size netlist has not
-  been simulated, and only `ul_smoke` has run at gate level.
+  (`make synth-reduced`), because a top-level case on that netlist (1.27
+  million cells) already took 33 minutes and 11.3 GB, and the full netlist
+  has three times its cells. The full-size netlist has not been simulated,
+  and only `ul_smoke` has run at gate level.
 - Synthesis reports 283 register bits that came out constant; where such a
   bit has no reset, synthesis takes it to power up at that constant, which
   a simulation of the RTL from X does not.
