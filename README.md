@@ -167,6 +167,9 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   vector against 13.6 from the engines' node rate alone. No rate is
   specified for uncapped searches, and the difference has not been
   analyzed.
+- A run of `.ci/run` on a clean clone on an 8-core machine took 50 minutes
+  (lint 2, elaboration under 1, test 13, formal 7, coverage 17, mutants 12),
+  against the aim of about thirty.
 - At the mixed QPSK and 256-QAM accuracy point the largest LLR error is
   5.28 LSB (99.826 % within 2 LSB); its cause has not been traced.
 
