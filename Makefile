@@ -6,6 +6,11 @@ JOBS ?= $(shell nproc)
 SYNTH_THREADS ?= $(JOBS)
 BUILD := build
 
+# Cache the simulators' C++ objects, so that a rebuild of a copy that differs
+# in one module, such as a mutant, recompiles only the code that changed
+export OBJCACHE := $(shell command -v ccache)
+export CCACHE_DIR := $(CURDIR)/$(BUILD)/ccache
+
 include tools/tools.mk
 include tools/pnr.mk
 
