@@ -1,7 +1,13 @@
 #!/usr/bin/env bash
 # Linear datapath unit benches: uplink MAC array with solver, downlink solver
 # with MAC array, and context store
+# usage: run_linear.sh [BENCH...], every bench when none is named
 set -uo pipefail
+
+benches=("$@")
+if [ ${#benches[@]} -eq 0 ]; then
+  benches=(tb_linear tb_downlink tb_context)
+fi
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 build=${BUILD:-$root/build/linear}
@@ -14,7 +20,7 @@ python3 dv/unit/linear/linear_ref.py --out "$build/cases" || exit 1
 total_passed=0
 total_failed=0
 
-for bench in tb_linear tb_downlink tb_context; do
+for bench in "${benches[@]}"; do
   echo "linear: building $bench"
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "${JOBS:-4}" \
     --top-module "$bench" -Mdir "$build/obj_$bench" -f "dv/unit/linear/$bench.f" \
