@@ -18,7 +18,7 @@ TOP := kur_top
 TOP_LIST := rtl/kur_top.f
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP)
 
-.PHONY: all lint elab tb cases test coverage formal formal-induction mutants model-selftest synth \
+.PHONY: all lint elab tb cases test coverage FORCE formal formal-induction mutants model-selftest synth \
 	clean synth-reduced gate-top gate-reset
 
 all: lint elab test
@@ -38,24 +38,39 @@ lint:
 elab:
 	$(call elab_check,$(TOP),$(TOP_LIST))
 
-# Top-level testbench in Verilator
+# Top-level testbench in Verilator, with coverage and the cover points bound
+# in, so that the regression's runs also give the coverage data
 TB_TOP := kur_tb
 TB_LIST := dv/tb/tb.f
+COV_LIST := dv/coverage/cov.f
 TB_DIR := $(BUILD)/tb/obj
 TB_BIN := $(TB_DIR)/kur_tb
+TB_STAMP := $(BUILD)/tb/sources.sha256
+TB_COVERAGE := --coverage-line --coverage-user
 VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--timescale 1ns/1ps --x-initial unique -j $(JOBS)
 RTL_SOURCES := $(shell grep -v '^\s*\#' $(TOP_LIST))
 TB_SOURCES := $(shell grep -v '^\s*\#' $(TB_LIST))
+COV_SOURCES := $(shell grep -v '^\s*\#' $(COV_LIST))
+TB_INPUTS := $(TOP_LIST) $(TB_LIST) $(COV_LIST) $(RTL_SOURCES) $(TB_SOURCES) $(COV_SOURCES)
 
-$(TB_BIN): $(RTL_SOURCES) $(TB_SOURCES) $(TOP_LIST) $(TB_LIST)
-	@echo "tb: building the top-level testbench"
+# Hash the sources before the build starts and keep the hashes only once it
+# passes, so that coverage can refuse data of a build from other sources.
+# A tree without the binary or the hashes, such as one with an older plain
+# build, builds again.
+$(TB_STAMP): $(TB_INPUTS) $(if $(wildcard $(TB_BIN)),,FORCE)
+	@echo "tb: building the top-level testbench with coverage"
 	mkdir -p $(BUILD)/tb
-	$(VERILATOR_SIM) --top-module $(TB_TOP) -Mdir $(TB_DIR) -o kur_tb \
-		-f $(TOP_LIST) -f $(TB_LIST) > $(BUILD)/tb/build.log 2>&1 || \
+	rm -f $(TB_STAMP)
+	sha256sum $(TB_INPUTS) > $(TB_STAMP).new
+	$(VERILATOR_SIM) $(TB_COVERAGE) --top-module $(TB_TOP) -Mdir $(TB_DIR) -o kur_tb \
+		-f $(TOP_LIST) -f $(TB_LIST) -f $(COV_LIST) > $(BUILD)/tb/build.log 2>&1 || \
 		{ tail -n 40 $(BUILD)/tb/build.log; exit 1; }
+	mv $(TB_STAMP).new $(TB_STAMP)
 
-tb: $(TB_BIN)
+tb: $(TB_STAMP)
+
+FORCE:
 
 # Stimulus and expected files from the reference model
 cases:
@@ -66,7 +81,8 @@ cases:
 test:
 	$(PYTHON) dv/run_tests.py --list dv/tests/regression.list \
 		--known dv/tests/known_failures.list --build $(BUILD)/tests --jobs $(JOBS) \
-		--prepare "$(MAKE) --no-print-directory -j 2 tb cases" --needs build/tb/obj/ --needs build/cases/
+		--prepare "$(MAKE) --no-print-directory -j 2 tb cases" --needs build/tb/obj/ --needs build/cases/ \
+		--testbench $(TB_BIN) --stamp $(TB_STAMP) --coverage-script dv/model/accuracy.py
 
 # Line, branch and cover point coverage of the regression and the unit benches
 # Case folders of make cases are reused where they are newer than the model

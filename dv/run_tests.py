@@ -2,9 +2,12 @@
 """Regression runner."""
 
 import argparse
+import hashlib
+import json
 import os
 import pathlib
 import re
+import shlex
 import signal
 import subprocess
 import sys
@@ -18,6 +21,9 @@ SLOT_HOLD_CHECK = "+slot_hold_check"
 SLOT_HOLD_FAILURE = re.compile(
     r"^ERROR: \[slot hold\] case \S+, cycle \d+: (vector \d+ held its reorder slot \d+ cycles, "
     r"above the bound of [0-9.]+|the case gives no slot_hold_bound|no hand-off to measure)$")
+# Scripts that start the testbench read the coverage file of their run from here
+COVERAGE_VARIABLE = "KUR_COVERAGE_FILE"
+COVERAGE_PLUSARG = "+verilator+coverage+file+"
 
 
 def read_list(path):
@@ -44,10 +50,10 @@ def read_known(path):
     return known
 
 
-def execute(command, timeout):
+def execute(command, timeout, environment=None):
     """Run a shell command; returns (exit code or -1 on time-out, output, processor seconds)."""
     process = subprocess.Popen(command, shell=True, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                               text=True, errors="replace", start_new_session=True)
+                               text=True, errors="replace", start_new_session=True, env=environment)
     expired = threading.Event()
 
     def stop():
@@ -122,6 +128,84 @@ def plan(tests):
     return runs
 
 
+def digest(path):
+    path = pathlib.Path(path)
+    return hashlib.sha256(path.read_bytes()).hexdigest() if path.exists() else None
+
+
+class Coverage:
+    """Gives every run that starts the testbench a data file of its own.
+
+    The testbench is built with coverage, and without a file named on its
+    command line each run would write Verilator's default file in the working
+    folder, which runs side by side overwrite. Only the data of runs whose
+    entries all passed are kept, and the manifest lets the coverage step check
+    that every run wrote its data with the current build."""
+
+    def __init__(self, folder, testbench, scripts, stamp):
+        self.folder = pathlib.Path(folder)
+        self.testbench = os.path.normpath(testbench)
+        self.scripts = scripts
+        self.stamp = pathlib.Path(stamp)
+        self.runs = []
+        self.sources = []
+        self.lock = threading.Lock()
+
+    def reset(self):
+        if self.folder.exists():
+            for path in self.folder.iterdir():
+                if path.is_file():
+                    path.unlink()
+        self.folder.mkdir(parents=True, exist_ok=True)
+
+    def note_build(self):
+        """Keep the source hashes of the build the runs use, once it is there."""
+        text = self.stamp.read_text() if self.stamp.exists() else None
+        with self.lock:
+            if text not in self.sources:
+                self.sources.append(text)
+
+    def expects(self, command):
+        words = shlex.split(command)
+        starts = bool(words) and os.path.normpath(words[0]) == self.testbench
+        return starts or any(script in words for script in self.scripts)
+
+    def prepare(self, name, command):
+        """Command and environment of one run, and its data file."""
+        data = (self.folder / f"{name}.dat").resolve()
+        environment = dict(os.environ, **{COVERAGE_VARIABLE: str(data)})
+        words = shlex.split(command)
+        if words and os.path.normpath(words[0]) == self.testbench:
+            command = f"{command} {shlex.quote(COVERAGE_PLUSARG + str(data))}"
+        return command, environment, data
+
+    def finish(self, name, command, data, verdicts, known):
+        """Keep the data of a passing run and drop that of a failing one."""
+        expected = self.expects(command)
+        passed = all(verdict is None for verdict in verdicts.values())
+        if passed and data.exists():
+            state = "kept"
+        elif passed:
+            state = "missing" if expected else "none"
+        else:
+            data.unlink(missing_ok=True)
+            state = "dropped"
+        with self.lock:
+            self.runs.append({"name": name, "command": command, "expected": expected, "data": data.name,
+                              "state": state,
+                              "entries": {entry: {"verdict": verdict, "known": entry in known}
+                                          for entry, verdict in verdicts.items()}})
+        if state == "missing":
+            print(f"coverage: {name} passed but wrote no coverage data", flush=True)
+
+    def write(self, list_path, selection):
+        self.note_build()
+        manifest = {"list": str(list_path), "list_sha256": digest(list_path), "selection": selection,
+                    "testbench": self.testbench, "scripts": self.scripts, "builds": self.sources,
+                    "runs": sorted(self.runs, key=lambda run: run["name"])}
+        (self.folder / "manifest.json").write_text(json.dumps(manifest, indent=1) + "\n")
+
+
 class Scheduler:
     """Hands out runs in list order; a run that needs the prepared build waits for it."""
 
@@ -161,6 +245,13 @@ def main():
     parser.add_argument("--prepare", help="command that builds what the entries naming a --needs path use")
     parser.add_argument("--needs", action="append", default=[],
                         help="path whose entries wait for --prepare; the others start beside it")
+    parser.add_argument("--testbench", default="build/tb/obj/kur_tb",
+                        help="testbench binary built with coverage; each run of it writes its own data file")
+    parser.add_argument("--stamp", default="build/tb/sources.sha256",
+                        help="source hashes written by the testbench build")
+    parser.add_argument("--coverage-script", action="append", default=[],
+                        help="script that starts the testbench itself and passes on "
+                             f"{COVERAGE_VARIABLE} as the coverage file")
     args = parser.parse_args()
 
     start = time.monotonic()
@@ -174,6 +265,10 @@ def main():
         sys.exit("no tests selected")
     runs = plan(tests)
     scheduler = Scheduler(runs, args.needs if args.prepare else [])
+    coverage = Coverage(build / "coverage", args.testbench, args.coverage_script, args.stamp)
+    coverage.reset()
+    if not args.prepare:
+        coverage.note_build()
 
     passed, failed, known_failed, fixed = [], [], [], []
     processor = [0.0]
@@ -202,22 +297,29 @@ def main():
                 return
             name, timeout, command, entries = run
             if scheduler.waits(run) and scheduler.failed_prepare:
-                for entry, _ in entries:
-                    record(entry, "not run, the preparation failed", 0.0, 0.0, build / "prepare.log")
+                verdicts = {entry: "not run, the preparation failed" for entry, _ in entries}
+                for entry, verdict in verdicts.items():
+                    record(entry, verdict, 0.0, 0.0, build / "prepare.log")
+                coverage.finish(name, command, build / "coverage" / f"{name}.dat", verdicts, known)
                 continue
             began = time.monotonic()
+            command, environment, data = coverage.prepare(name, command)
+            data.unlink(missing_ok=True)
             try:
-                code, output, cpu = execute(command, timeout)
+                code, output, cpu = execute(command, timeout, environment)
             except OSError as error:
                 code, output, cpu = -1, f"cannot run: {error}\n", 0.0
             seconds = time.monotonic() - began
             with lock:
                 processor[0] += cpu
+            verdicts = {}
             for entry, rule in entries:
                 log = build / f"{entry}.log"
                 shared = f"shared run: {command}\n" if len(entries) > 1 else ""
                 log.write_text(shared + output)
-                record(entry, rule(output, code), seconds, cpu, log)
+                verdicts[entry] = rule(output, code)
+                record(entry, verdicts[entry], seconds, cpu, log)
+            coverage.finish(name, command, data, verdicts, known)
 
     shared = sum(len(run[3]) - 1 for run in runs)
     print(f"running {len(tests)} tests in {len(runs)} runs on {args.jobs} jobs"
@@ -241,9 +343,16 @@ def main():
             failed.append("prepare")
         else:
             print(f"prepare: done ({time.monotonic() - began:.0f} s, {cpu:.0f} s processor)", flush=True)
+        if code == 0:
+            coverage.note_build()
         scheduler.finish_prepare(code == 0)
     for thread in threads:
         thread.join()
+
+    # Record which runs gave coverage data, for make coverage
+    coverage.write(args.list, args.only or "all")
+    kept = sum(run["state"] == "kept" for run in coverage.runs)
+    print(f"coverage: data of {kept} passing runs in {coverage.folder}", flush=True)
 
     # Report the known failures plainly; they do not fail the run
     for name in sorted(known_failed):

@@ -482,7 +482,9 @@ def saturated(context, z_fixed):
 
 # Run
 def run_simulation(tb, folder, log):
-    command = [tb, f"+case={folder}", f"+egress_log={log}"]
+    # Name the coverage file, because runs side by side would share the default one
+    coverage = os.environ.get("KUR_COVERAGE_FILE") or os.path.splitext(log)[0] + "_coverage.dat"
+    command = [tb, f"+case={folder}", f"+egress_log={log}", f"+verilator+coverage+file+{coverage}"]
     print("simulation: " + " ".join(command), flush=True)
     started = time.monotonic()
     process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
