@@ -84,11 +84,12 @@ test:
 		--prepare "$(MAKE) --no-print-directory -j 2 tb cases" --needs build/tb/obj/ --needs build/cases/ \
 		--testbench $(TB_BIN) --stamp $(TB_STAMP) --coverage-script dv/model/accuracy.py
 
-# Line, branch and cover point coverage of the regression and the unit benches
-# Case folders of make cases are reused where they are newer than the model
+# Line, branch and cover point coverage of the unit benches and of the top-level
+# runs of the last make test, which must have run on the current sources
 COVERAGE_JOBS ?= $(JOBS)
 coverage:
-	$(PYTHON) dv/coverage/run_coverage.py --jobs $(COVERAGE_JOBS) --cases $(BUILD)/cases $(COVERAGE_ARGS)
+	$(PYTHON) dv/coverage/run_coverage.py --jobs $(COVERAGE_JOBS) --regression $(BUILD)/tests \
+		--stamp $(TB_STAMP) $(COVERAGE_ARGS)
 
 # Bounded proofs of the dispatcher, ledger and reorder buffer
 formal:

@@ -2,7 +2,9 @@
 # Line, branch and cover point coverage over the regression
 
 import argparse
+import hashlib
 import heapq
+import json
 import os
 import pathlib
 import shlex
@@ -13,23 +15,19 @@ import threading
 import time
 import traceback
 
-import yaml
-
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "coverage"))
 sys.path.insert(0, str(ROOT / "dv"))
 
 import cov_report  # noqa: E402
-from run_tests import execute, judge  # noqa: E402
+from run_tests import Coverage, digest, execute, judge, plan, read_list  # noqa: E402
 
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
 VALUE_OPTIONS = {"--timescale", "--x-initial", "-CFLAGS", "-LDFLAGS"}
-TOP_SOURCES = ["--timescale", "1ns/1ps", "--x-initial", "unique",
-               "-f", "rtl/kur_top.f", "-f", "dv/tb/tb.f", "-f", "dv/coverage/cov.f"]
+TOP_LISTS = ["-f", "rtl/kur_top.f", "-f", "dv/tb/tb.f", "-f", "dv/coverage/cov.f"]
+REGRESSION_LIST = ROOT / "dv" / "tests" / "regression.list"
 BUILD_TIMEOUT = 4 * 3600
-CASE_DEFINITIONS = ROOT / "dv" / "tests" / "cases"
-CASE_SOURCES = ROOT / "dv" / "model"
 
 
 def sources_of(arguments):
@@ -99,29 +97,6 @@ def run(name, command, log, timeout):
     return judge(output, code), time.monotonic() - start, cpu
 
 
-def newest(folder, pattern):
-    return max((path.stat().st_mtime for path in folder.rglob(pattern)), default=0.0)
-
-
-def short_cases():
-    """Names and definition files of the cases not marked long."""
-    cases = {}
-    for path in sorted(CASE_DEFINITIONS.glob("*.y*ml")):
-        definition = yaml.safe_load(path.read_text())
-        if not definition.get("long"):
-            cases[definition.get("name", path.stem)] = path
-    return cases
-
-
-def fresh_case(folder, definition, model_time):
-    """A case folder written after its definition and the model last changed."""
-    files = [path for path in folder.iterdir() if path.is_file()] if folder.is_dir() else []
-    if not (folder / "script.txt").exists():
-        return False
-    oldest = min(path.stat().st_mtime for path in files)
-    return oldest > max(model_time, definition.stat().st_mtime)
-
-
 class Scheduler:
     """Runs tasks on a fixed number of workers, the lowest rank first; a task may add tasks."""
 
@@ -169,6 +144,79 @@ class Scheduler:
             thread.join()
 
 
+def read_hashes(text):
+    """File names and hashes of a sha256sum listing."""
+    hashes = {}
+    for line in text.splitlines():
+        value, _, name = line.partition(" ")
+        hashes[name.strip().lstrip("*")] = value
+    return hashes
+
+
+def build_problems(manifest, stamp):
+    """Reasons the regression's testbench build does not match the current sources."""
+    builds = manifest.get("builds", [])
+    if len(builds) != 1 or builds[0] is None:
+        return [f"the regression ran {len(builds)} testbench builds with recorded sources, not exactly one"]
+    if not stamp.exists():
+        return [f"{stamp} is missing, so the current testbench build is not known"]
+    if stamp.read_text() != builds[0]:
+        return ["the testbench was built again after the regression ran"]
+    hashes = read_hashes(builds[0])
+    wanted = set(sources_of(TOP_LISTS))
+    problems = [f"{name} is a source now but was not in the build" for name in sorted(wanted - set(hashes))]
+    problems += [f"{name} was in the build but is no source now" for name in sorted(set(hashes) - wanted)]
+    for name, value in sorted(hashes.items()):
+        if (ROOT / name).exists() and hashlib.sha256((ROOT / name).read_bytes()).hexdigest() == value:
+            continue
+        problems.append(f"{name} changed after the testbench build started")
+    if len(problems) > 6:
+        problems = problems[:5] + [f"and {len(problems) - 5} more differences from the testbench build"]
+    return problems
+
+
+def regression_data(folder, stamp, only):
+    """Top-level data files of the last make test: (kept runs, known failures left out, problems)."""
+    path = folder / "coverage" / "manifest.json"
+    if not path.exists():
+        return [], [], [f"no regression data ({path} is missing); run make test first"]
+    manifest = json.loads(path.read_text())
+    problems = []
+    if manifest.get("selection") != "all":
+        problems.append(f"make test ran only the entries containing '{manifest.get('selection')}'")
+    if manifest.get("list_sha256") != digest(REGRESSION_LIST):
+        problems.append(f"{REGRESSION_LIST.relative_to(ROOT)} changed after make test ran")
+    problems += build_problems(manifest, stamp)
+
+    # Every run that starts the testbench must have given its data or failed as a known failure
+    coverage = Coverage(folder / "coverage", manifest["testbench"], manifest.get("scripts", []), stamp)
+    recorded = {run["name"]: run for run in manifest.get("runs", [])}
+    expected = {name for name, _, command, _ in plan(read_list(REGRESSION_LIST)) if coverage.expects(command)}
+    kept, left_out = [], []
+    for name in sorted(expected | set(recorded)):
+        if only and only not in name:
+            continue
+        run = recorded.get(name)
+        if run is None:
+            problems.append(f"{name} did not run in the regression")
+            continue
+        failed = {entry: result for entry, result in run["entries"].items() if result["verdict"]}
+        if run["state"] == "kept":
+            data = folder / "coverage" / run["data"]
+            if data.exists():
+                kept.append((name, data))
+            else:
+                problems.append(f"{name}: its data file {data} is gone")
+        elif run["state"] == "missing" or (run["state"] == "none" and name in expected):
+            problems.append(f"{name} passed in the regression but wrote no coverage data")
+        elif failed and all(result["known"] for result in failed.values()):
+            left_out.append((name, "; ".join(f"{entry}: {result['verdict']}" for entry, result in failed.items())))
+        elif failed:
+            problems.append(f"{name} failed in the regression: "
+                            + "; ".join(f"{entry}: {result['verdict']}" for entry, result in failed.items()))
+    return kept, left_out, problems
+
+
 def read_known(path):
     known = {}
     if path.exists():
@@ -199,21 +247,26 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--cases", help="folder of case folders to reuse where newer than the model and "
-                                        "the definition, such as build/cases after make cases")
-    parser.add_argument("--only", help="run only top-level cases whose name contains this")
+    parser.add_argument("--regression", default="build/tests",
+                        help="build folder of the make test whose top-level runs give their data")
+    parser.add_argument("--stamp", default="build/tb/sources.sha256",
+                        help="source hashes written by the testbench build")
+    parser.add_argument("--only", help="take only top-level runs whose name contains this, and no unit bench")
     parser.add_argument("--no-units", action="store_true", help="leave out the unit benches")
-    parser.add_argument("--build-only", action="store_true", help="build the simulations for a later run")
+    parser.add_argument("--build-only", action="store_true", help="build the unit benches for a later run")
     args = parser.parse_args()
 
     start = time.monotonic()
     build_dir = (ROOT / args.build).resolve()
+    regression_dir = (ROOT / args.regression).resolve()
+    stamp = (ROOT / args.stamp).resolve()
     data_dir = build_dir / "data"
     log_dir = build_dir / "logs"
-    case_dir = build_dir / "cases"
-    for folder in (data_dir, log_dir, case_dir):
-        shutil.rmtree(folder, ignore_errors=True)
-        folder.mkdir(parents=True)
+    if not args.build_only:
+        for folder in (data_dir, log_dir):
+            shutil.rmtree(folder, ignore_errors=True)
+            folder.mkdir(parents=True)
+    log_dir.mkdir(parents=True, exist_ok=True)
     known = read_known(ROOT / "dv" / "tests" / "known_failures.list")
     lock = threading.Lock()
     tally = {"passed": 0, "failed": 0, "processor": 0.0}
@@ -225,11 +278,29 @@ def main():
         with lock:
             tally[key] += amount
 
+    # Take the top-level data of the regression, refusing them when incomplete or stale
+    if not args.build_only:
+        kept, left_out, problems = regression_data(regression_dir, stamp, args.only)
+        for problem in problems:
+            print(f"FAIL  regression data: {problem}", flush=True)
+        if any("run make test first" in problem for problem in problems):
+            print("0 passed, 1 failed")
+            return 1
+        count("failed", len(problems))
+        for name, data in kept:
+            shutil.copyfile(data, data_dir / data.name)
+            count("passed")
+            print(f"PASS  {name} (from the regression)", flush=True)
+        for name, reason in left_out:
+            results[name] = reason
+            print(f"KNOWN {name}: {reason}; not counted", flush=True)
+        print(f"regression: data of {len(kept)} top-level runs taken from {regression_dir / 'coverage'}",
+              flush=True)
+
     # Run one simulation; only passing runs count towards coverage
     def simulate(name, command, timeout, data):
         verdict, seconds, cpu = run(name, command, log_dir / f"{name}.log", timeout)
         count("processor", cpu)
-        results[name] = verdict
         timing = f"{seconds:.0f} s, {cpu:.0f} s processor"
         if verdict is None and data.exists():
             count("passed")
@@ -240,62 +311,11 @@ def main():
         else:
             data.unlink(missing_ok=True)
             if name in known:
+                results[name] = verdict
                 print(f"KNOWN {name} ({timing}): {verdict}; {known[name]}; not counted", flush=True)
             else:
                 count("failed")
                 print(f"FAIL  {name} ({timing}): {verdict}; log {log_dir / (name + '.log')}", flush=True)
-
-    # Top-level cases start once both the build and the case folders are there,
-    # the largest first so that the longest runs do not end the step
-    top = {"binary": None, "cases": {}, "waiting": 2}
-
-    def top_part_done():
-        with lock:
-            top["waiting"] -= 1
-            ready = top["waiting"] == 0
-        if not ready or top["binary"] is None or args.build_only:
-            return
-        for case, folder in top["cases"].items():
-            data = data_dir / f"top_{case}.dat"
-            command = shlex.join([str(top["binary"]), f"+case={folder}", f"+verilator+coverage+file+{data}"])
-            size = (folder / "ingress.txt").stat().st_size if (folder / "ingress.txt").exists() else 0
-            scheduler.submit((3, 1, -size), simulate, f"top_{case}", command, 900, data)
-
-    def build_top():
-        binary = build("top", "kur_tb", TOP_SOURCES, build_dir / "obj", args.jobs)
-        if binary is None:
-            count("failed")
-        else:
-            with lock:
-                builds.append(("top", binary, TOP_SOURCES))
-            top["binary"] = binary
-        top_part_done()
-
-    # Cases from the reference model, reusing those of make cases when they are fresh
-    def prepare_cases():
-        wanted = {name: path for name, path in short_cases().items() if not args.only or args.only in name}
-        reused = {}
-        if args.cases:
-            model_time = newest(CASE_SOURCES, "*.py")
-            reused = {name: (ROOT / args.cases / name).resolve() for name, path in wanted.items()
-                      if fresh_case(ROOT / args.cases / name, path, model_time)}
-        missing = [str(path) for name, path in wanted.items() if name not in reused]
-        print(f"cases: {len(reused)} reused from {args.cases}, writing {len(missing)}", flush=True)
-        written = {}
-        if missing:
-            command = shlex.join([sys.executable, "dv/model/gen_case.py", "--jobs", str(args.jobs),
-                                  "--out", str(case_dir)] + missing)
-            code, output, cpu = execute(command, BUILD_TIMEOUT)
-            count("processor", cpu)
-            (log_dir / "cases.log").write_text(output)
-            if code != 0:
-                print(output[-2000:])
-                print("FAIL  case generation, see logs/cases.log", flush=True)
-                count("failed")
-            print(f"cases: written in {cpu:.0f} s processor", flush=True)
-            written = {path.name: path for path in case_dir.iterdir() if (path / "script.txt").exists()}
-        top["cases"] = dict(sorted({**reused, **written}.items()))
-        top_part_done()
 
     # Unit benches, where they reach lines the top level does not
     def unit(name, top_module, sources, timeout, prepare, plusargs):
@@ -320,19 +340,13 @@ def main():
             return
         data = data_dir / f"unit_{name}.dat"
         command = f"{binary} {plusargs.replace('{dir}', str(unit_dir))} +verilator+coverage+file+{data}"
-        scheduler.submit((3, 0, -timeout), simulate, f"unit_{name}", command, timeout, data)
+        scheduler.submit((1, -timeout), simulate, f"unit_{name}", command, timeout, data)
 
-    # The top-level build is the longest task, so it starts first; the unit
-    # benches build one job each beside it
-    scheduler.submit((0,), build_top)
-    if not args.build_only:
-        scheduler.submit((1,), prepare_cases)
-    else:
-        top["waiting"] = 1
+    # Build each bench on one job; the runs start once no build waits, the longest first
     if not args.no_units and not args.only:
         for entry in read_units(ROOT / "dv" / "coverage" / "units.list"):
-            scheduler.submit((2,), unit, *entry)
-    print(f"coverage: building and running on {args.jobs} jobs", flush=True)
+            scheduler.submit((0,), unit, *entry)
+    print(f"coverage: building and running the unit benches on {args.jobs} jobs", flush=True)
     scheduler.run()
     passed, failed = tally["passed"], tally["failed"] + scheduler.errors
     if args.build_only:
@@ -346,6 +360,10 @@ def main():
             print(f"FAIL  {name}: a source changed after its build started, so the figures mix versions; "
                   "run again", flush=True)
             failed += 1
+    changed = build_problems(json.loads((regression_dir / "coverage" / "manifest.json").read_text()), stamp)
+    for problem in changed:
+        print(f"FAIL  regression data: {problem}", flush=True)
+    failed += len(changed)
 
     # Merge and annotate
     databases = sorted(str(path) for path in data_dir.glob("*.dat"))
@@ -373,7 +391,7 @@ def main():
         passed += report_passed
         failed += report_failed
 
-    known_failed = sorted(name for name, verdict in results.items() if verdict and name in known)
+    known_failed = sorted(name for name, verdict in results.items() if verdict)
     if known_failed:
         print("runs left out as known failures: " + ", ".join(known_failed))
     print(f"coverage: annotated sources in {build_dir / 'annotated'}, holes in {build_dir / 'holes.txt'}")
