@@ -134,13 +134,7 @@ def digest(path):
 
 
 class Coverage:
-    """Gives every run that starts the testbench a data file of its own.
-
-    The testbench is built with coverage, and without a file named on its
-    command line each run would write Verilator's default file in the working
-    folder, which runs side by side overwrite. Only the data of runs whose
-    entries all passed are kept, and the manifest lets the coverage step check
-    that every run wrote its data with the current build."""
+    """Coverage files of the runs that start the testbench, kept for the runs that pass."""
 
     def __init__(self, folder, testbench, scripts, stamp):
         self.folder = pathlib.Path(folder)
@@ -175,6 +169,7 @@ class Coverage:
         data = (self.folder / f"{name}.dat").resolve()
         environment = dict(os.environ, **{COVERAGE_VARIABLE: str(data)})
         words = shlex.split(command)
+        # Name the file, because runs side by side would all write coverage.dat in the working folder
         if words and os.path.normpath(words[0]) == self.testbench:
             command = f"{command} {shlex.quote(COVERAGE_PLUSARG + str(data))}"
         return command, environment, data
