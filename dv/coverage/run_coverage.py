@@ -27,6 +27,7 @@ VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wn
 VALUE_OPTIONS = {"--timescale", "--x-initial", "-CFLAGS", "-LDFLAGS"}
 TOP_LISTS = ["-f", "rtl/kur_top.f", "-f", "dv/tb/tb.f", "-f", "dv/coverage/cov.f"]
 REGRESSION_LIST = ROOT / "dv" / "tests" / "regression.list"
+RANDOM_START = "+verilator+rand+reset+"
 BUILD_TIMEOUT = 4 * 3600
 
 
@@ -204,7 +205,7 @@ def regression_data(folder, stamp, only):
         if run["state"] == "kept":
             data = folder / "coverage" / run["data"]
             if data.exists():
-                kept.append((name, data))
+                kept.append((name, data, run["command"]))
             else:
                 problems.append(f"{name}: its data file {data} is gone")
         elif run["state"] == "missing" or (run["state"] == "none" and name in expected):
@@ -279,6 +280,7 @@ def main():
             tally[key] += amount
 
     # Take the top-level data of the regression, refusing them when incomplete or stale
+    problems = []
     if not args.build_only:
         kept, left_out, problems = regression_data(regression_dir, stamp, args.only)
         for problem in problems:
@@ -287,14 +289,20 @@ def main():
             print("0 passed, 1 failed")
             return 1
         count("failed", len(problems))
-        for name, data in kept:
+        # Leave out the runs from a random initial state, because before the reset
+        # they evaluate logic on register values the design cannot reach
+        for name, data, command in kept:
+            if RANDOM_START in command:
+                print(f"LEFT  {name}: random initial state, passed but not counted", flush=True)
+                continue
             shutil.copyfile(data, data_dir / data.name)
             count("passed")
             print(f"PASS  {name} (from the regression)", flush=True)
         for name, reason in left_out:
             results[name] = reason
             print(f"KNOWN {name}: {reason}; not counted", flush=True)
-        print(f"regression: data of {len(kept)} top-level runs taken from {regression_dir / 'coverage'}",
+        counted = sum(RANDOM_START not in command for _, _, command in kept)
+        print(f"regression: data of {counted} top-level runs taken from {regression_dir / 'coverage'}",
               flush=True)
 
     # Run one simulation; only passing runs count towards coverage
@@ -360,7 +368,8 @@ def main():
             print(f"FAIL  {name}: a source changed after its build started, so the figures mix versions; "
                   "run again", flush=True)
             failed += 1
-    changed = build_problems(json.loads((regression_dir / "coverage" / "manifest.json").read_text()), stamp)
+    manifest = json.loads((regression_dir / "coverage" / "manifest.json").read_text())
+    changed = [problem for problem in build_problems(manifest, stamp) if problem not in problems]
     for problem in changed:
         print(f"FAIL  regression data: {problem}", flush=True)
     failed += len(changed)
