@@ -861,6 +861,28 @@ while ``make tb cases`` builds the testbench and writes the case folders
 beside them. The others wait for that build and fail if it fails. Note that
 the build's own jobs come on top of ``JOBS``.
 
+The testbench binary ``build/tb/obj/kur_tb`` is built with coverage and the
+cover points bound in (see `Coverage`_), and it is the only build of the
+top-level testbench, so the regression's runs also give the coverage data.
+Every run that starts it writes a database of its own,
+``build/tests/coverage/<run>.dat``. The runner adds
+``+verilator+coverage+file+`` with that name to an entry whose command
+starts with the binary, and sets ``KUR_COVERAGE_FILE`` to it for every other
+entry. ``dv/model/accuracy.py`` passes that variable on to the testbench,
+and without it writes the database beside its egress log. A run started by
+hand should name its own file too, because the binary otherwise writes
+``coverage.dat`` in the working folder, and runs side by side would
+overwrite it.
+
+The database of a run that fails is deleted, and so is that of a run shared
+with a known failure. When the regression ends, the runner writes
+``build/tests/coverage/manifest.json`` with each run's entries, verdicts and
+database, a hash of the regression list, and the source hashes that the
+testbench build recorded when it started (``build/tb/sources.sha256``).
+``make coverage`` checks the data against it. A tree whose binary lacks
+those hashes, such as one built before coverage was added, builds the
+testbench again.
+
 A rate entry and its slot hold entry (the same command with
 ``+slot_hold_check``) share one run with the check on. The slot hold entry
 is judged from the run as usual. The rate entry passes when the run passes
@@ -871,10 +893,11 @@ and known failures.
 Each entry's line gives its wall-clock and processor time, and the run ends
 with the totals. The log of each entry is in ``build/tests/``. To run some
 entries on their own, add ``--only TEXT`` to the command that ``make test``
-prints.
+prints. Such a run replaces the coverage data, and ``make coverage`` refuses
+them until a full ``make test`` has run.
 
 CI runs ``.ci/run``. It starts ``make formal``, ``make lint``, ``make elab``
-and the coverage builds (see `Coverage`_) beside ``make test``, because the
+and the unit benches' coverage builds (see `Coverage`_) beside ``make test``, because the
 proof and the lint use one core each for most of their time. It then runs
 ``make coverage`` on those builds beside ``make mutants``, because the
 longest coverage run would otherwise leave the other cores idle. A step run
@@ -886,39 +909,56 @@ Coverage
 --------
 
 The coverage run measures line and branch coverage of the RTL and the test
-plan's cover points in Verilator. It builds the top-level testbench with
-``--coverage-line --coverage-user`` and the cover point modules of
-``dv/coverage`` bound into the design, runs every case of ``dv/tests/cases``
-that is not marked long, and runs the unit benches listed in
-``dv/coverage/units.list``, each built with coverage and with the cover
-points of its own unit. It merges the databases with ``verilator_coverage``
-and reports each RTL file. Run it from the repository root:
+plan's cover points in Verilator. The top-level testbench is built once,
+with ``--coverage-line --coverage-user`` and the cover point modules of
+``dv/coverage/cov.f`` bound into the design, and the top-level data are the
+databases of the last ``make test`` (see `Regression`_). The run adds the
+unit benches listed in ``dv/coverage/units.list``, each built with coverage
+and with the cover points of its own unit. It merges the databases with
+``verilator_coverage`` and reports each RTL file. Run it from the repository
+root after the regression:
 
 .. code-block:: sh
 
+   make test
    make coverage
 
-The top-level build starts first on every job, and the unit benches build
-beside it on one job each. Each run starts as soon as its build is there,
-the unit benches and the largest cases first. A case folder of
-``build/cases`` (written by ``make cases``) is used as it is when it is
-newer than every file of ``dv/model`` and than its definition, and the
-other cases are written again into ``build/coverage/cases``. In CI the
-builds run beside ``make test`` with ``COVERAGE_ARGS=--build-only``, and
-``make coverage`` then reuses them (see `Regression`_).
+Every passing regression run that starts the testbench counts, the long
+rate, accuracy and stress runs included. The coverage run of release 1.0
+left out the three rate cases, which add no point to the figures. The runs
+from a random initial state (``+verilator+rand+reset+2``) pass or fail as
+usual but are left out of the figures. Before their first reset they
+evaluate logic on register values the design cannot reach, and in this way
+they alone reach the two clamp arms of ``kur_tse_ctx.sv`` listed below.
+
+``make coverage`` does not run the regression. Without
+``build/tests/coverage/manifest.json`` it stops at once with a message that
+``make test`` must run first. The unit benches build on one job each, and
+each run starts once no build is waiting, the longest first. In CI the unit
+bench builds run beside ``make test`` with ``COVERAGE_ARGS=--build-only``,
+and ``make coverage`` then reuses them.
 
 The run passes when all of these hold, and it ends with
 ``N passed, N failed`` over them:
 
-- every build and every run passes (a run named in
+- every unit bench build and run passes (a run named in
   ``dv/tests/known_failures.list`` that fails is reported and left out of the
   data, because only passing runs count);
+- every regression run that starts the testbench has passed and left its
+  database, or has failed only in known failures and is left out (the runs
+  from a random initial state must pass and leave their database too);
+- the regression ran every entry of the current ``dv/tests/regression.list``;
+- the testbench has not been built again since the regression, and every
+  file of ``rtl/kur_top.f``, ``dv/tb/tb.f`` and ``dv/coverage/cov.f`` (the
+  lists included) still has the hash recorded when its build started;
 - lines and branches of the RTL, summed over every file after exclusions,
   reach 90 percent each;
 - every cover point has been hit at least once;
 - every exclusion still matches its code;
-- no source has changed since the build that ran it started, because the
-  data would otherwise mix two versions of the RTL.
+- no unit bench source has changed since the build that ran it started.
+
+The source checks are repeated once the unit benches have run, because the
+data would otherwise mix two versions of the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -927,21 +967,25 @@ The run passes when all of these hold, and it ends with
    * - Option
      - Effect
    * - ``--jobs N``
-     - builds and runs on N jobs (default 4)
+     - builds and runs the unit benches on N jobs (default 4)
+   * - ``--regression DIR``
+     - build folder of the regression whose data are taken (default
+       ``build/tests``)
+   * - ``--stamp FILE``
+     - source hashes of the testbench build (default
+       ``build/tb/sources.sha256``)
    * - ``--only TEXT``
-     - runs only top-level cases whose name contains TEXT, and no unit bench
+     - takes only the top-level runs whose name contains TEXT, and no unit
+       bench
    * - ``--no-units``
      - leaves out the unit benches
    * - ``--build DIR``
      - build folder (default ``build/coverage``)
-   * - ``--cases DIR``
-     - folder of case folders to reuse (``make coverage`` gives
-       ``build/cases``)
    * - ``--build-only``
-     - builds the simulations and stops, for a later run to reuse
+     - builds the unit benches and stops, for a later run to reuse
 
-A build is reused while no source in its file lists has changed since the
-build started. To report again on a merged database, run
+A unit bench build is reused while no source in its file lists has changed
+since the build started. To report again on a merged database, run
 ``python3 dv/coverage/cov_report.py build/coverage/merged.dat``.
 
 .. list-table::
@@ -957,8 +1001,11 @@ build started. To report again on a merged database, run
    * - ``annotated/``
      - sources annotated by ``verilator_coverage``, with every point below
        one count marked
-   * - ``logs/``, ``data/``
-     - the log and the database of each run
+   * - ``data/``
+     - the database of each unit bench run and a copy of each top-level
+       run's database
+   * - ``logs/``
+     - the log of each unit bench run
 
 What is counted
 ~~~~~~~~~~~~~~~
@@ -1034,18 +1081,24 @@ the bus-functional models (see `Cover points`_) count as well.
 
 Identical channel columns, the rate runs and random initial state have no
 cover point. The first is a property of the channel data and is checked by
-``corner_identical_columns``. The rate cases are long and are left out of
-the coverage run, and random initial state is a run option.
+``corner_identical_columns``. The rate runs are measured by their own
+entries, and random initial state is a run option.
 
 Results
 ~~~~~~~
 
-The figures come from ``make coverage`` in a clean clone at the release
-revision, which reused the builds and case folders of the same CI run
-(153 checks, all passing, 251 s on 8 jobs). In an earlier measurement with
-``COVERAGE_JOBS=3`` the builds took 1,844 s of processor time, 899 s of it
-the top-level build, and the longest run, ``accuracy_16qam_3db``, took
-215 s.
+The figures come from ``make coverage JOBS=2`` after ``make test JOBS=2``
+on 8 shared cores (155 checks, all passing). They take the data of 76
+top-level runs of the regression and of the 9 unit benches. The step took
+418 s and 774 s of processor time with the unit benches built from scratch,
+nearly all of it in those builds, and 25 s once they were built.
+
+The top-level build (``make tb``) took 691 s and 996 s of processor time on
+2 jobs. Built with coverage, the testbench takes 1.5 to 1.6 times the
+processor time of a build without it. This was measured by running both
+builds side by side on ``rate_ul_8x64``, ``abort``, ``stress_egress_hold``
+and the simulation of ``accuracy_16qam_8db`` (28 s against 18 s, 38 s
+against 24 s, 34 s against 21 s and 55 s against 36 s).
 
 .. list-table::
    :header-rows: 1
@@ -1096,7 +1149,9 @@ run reaches:
      - a proof that the descriptor ranges cannot reach them, then an
        exclusion
    * - ``kur_tse_ctx.sv``, slicing scale clamped to 0 or to ``r_ll``
-     - The corrected scale stays inside ``[0, r_ll]`` in every run.
+     - The corrected scale stays inside ``[0, r_ll]`` in every counted run.
+       Only the runs from a random initial state leave it, before their
+       first reset.
      - the same kind of proof from the preprocessing formats
 
 Formal proofs
