@@ -18,7 +18,7 @@ TOP := kur_top
 TOP_LIST := rtl/kur_top.f
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP)
 
-.PHONY: all lint elab tb cases test coverage FORCE formal formal-induction mutants model-selftest synth \
+.PHONY: all lint elab tb cases test coverage formal formal-induction mutants model-selftest synth \
 	clean synth-reduced gate-top gate-reset
 
 all: lint elab test
