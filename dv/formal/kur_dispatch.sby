@@ -9,8 +9,11 @@ safety: mode bmc
 progress: mode bmc
 reach: mode cover
 induction: mode prove
-~induction: depth 16
+safety: depth 16
+progress: depth 16
+reach: depth 13
 induction: depth 3
+~induction: timeout 1800
 
 [engines]
 smtbmc bitwuzla
@@ -20,10 +23,18 @@ plain: read_slang -D SYNTHESIS -D FORMAL --top kur_dispatch_fv kur_pkg.sv kur_fi
 progress: read_slang -D SYNTHESIS -D FORMAL -D PROGRESS --top kur_dispatch_fv kur_pkg.sv kur_fifo.sv kur_ram_1r1w.sv kur_ledger.sv kur_result_arb.sv kur_rob.sv kur_dispatch.sv kur_dispatch_fv.sv
 induction: read_slang -D SYNTHESIS -D FORMAL -D INVARIANTS --top kur_dispatch_fv kur_pkg.sv kur_fifo.sv kur_ram_1r1w.sv kur_ledger.sv kur_result_arb.sv kur_rob.sv kur_dispatch.sv kur_dispatch_fv.sv
 prep -top kur_dispatch_fv
+# Map the memories to flops so that they start at zero like the other
+# storage. Their rows are mostly constant zero, which then drops out of the
+# model; as arrays they stayed full width and set the proof time.
+memory_map
 # Storage that is never reset starts at zero, so data that only ever holds
 # zeros is removed; the tags start at one to keep a stale row visible
 setundef -init -zero
-opt -fast
+opt -fine
+# The safety task proves every other assertion over the same 16 cycles in a
+# wider environment, so here they are assumed and only the bounds are checked
+progress: chformal -assert2assume kur_dispatch_fv/t:$check kur_dispatch_fv/handoff_bound %d kur_dispatch_fv/release_bound %d
+progress: select -assert-count 2 kur_dispatch_fv/t:$check r:FLAVOR=assert %i
 
 [files]
 ../../rtl/kur_pkg.sv

@@ -659,8 +659,8 @@ module kur_dispatch_fv
       if (!busy_q[1] && (awaiting_q & (awaiting_q - 1'b1)) != '0) assume (engine_claim_i[1]);
       if (!busy_q[1] && awaiting_q != '0 && !claim[0]) assume (engine_claim_i[1]);
       assume (res_ready_i && out_ready_i);
-      assert (handoff_wait_q < 4'(HandoffBound));
-      assert (release_wait_q < 4'(ReleaseBound));
+      handoff_bound: assert (handoff_wait_q < 4'(HandoffBound));
+      release_bound: assert (release_wait_q < 4'(ReleaseBound));
     end
   end
 
