@@ -77,8 +77,8 @@ coverage:
 # Bounded proofs of the dispatcher, ledger and reorder buffer
 formal:
 	mkdir -p $(BUILD)/formal
-	cd dv/formal && sby -f --prefix ../../$(BUILD)/formal/kur_dispatch kur_dispatch.sby \
-		safety progress reach
+	cd dv/formal && sby -f --sequential --prefix ../../$(BUILD)/formal/kur_dispatch \
+		kur_dispatch.sby safety progress reach
 
 # Unbounded proof of the safety properties, too long for CI
 formal-induction:
