@@ -1117,52 +1117,141 @@ proofs with:
 
    make formal
 
+The target runs the three tasks below one after another with Bitwuzla as the
+SMT solver. It fails when a task fails, ends undecided or runs into its limit
+of 30 minutes, because the proof tool then exits with a non-zero code.
+
 .. list-table::
    :header-rows: 1
-   :widths: 14 22 64
+   :widths: 14 12 10 64
 
    * - Task
      - Mode
+     - Depth
      - Checks
    * - ``safety``
-     - bounded, 16 cycles
+     - bounded
+     - 16
      - every property of the table below except the two bounds
    * - ``progress``
-     - bounded, 16 cycles
+     - bounded
+     - 16
      - with prompt engines and egress, a vector whose slot is free is
        handed off within 6 cycles, and a written oldest slot starts leaving
        within 5
    * - ``reach``
-     - cover, 16 cycles
+     - cover
+     - 13
      - three vectors out, hand-offs into reused slots with credit, and the
        first reuse with two-beat records and two-beat vectors
 
-The safety task of ``make formal`` is bounded at 16 cycles. That depth
-covers one full wrap of the four-entry buffer with the slowest records the
-harness's engines return: with every record and every vector taking two
-beats and no idle cycles, vector 4 is handed off into slot 0, which vector 0
-has left, in cycle 12 (the ``reach`` task covers this). Engines that idle
+The safety task is bounded at 16 cycles. That depth covers one full wrap of
+the four-entry buffer with the slowest records the harness's engines return,
+and 5 cycles beyond it: with every record and every vector taking two beats
+and no idle cycles, vector 4 is handed off into slot 0, which vector 0 has
+left, in cycle 10 (the ``reach`` task covers this). Engines that idle
 between claims or beats reach the same reuse later, possibly past the bound,
 which the ``induction`` task below covers.
 
-The ``induction`` task proves the same properties without a bound, by
+The progress task checks only the two bounds (the labels ``handoff_bound``
+and ``release_bound``) and takes every other assertion of the harness as an
+assumption. This is sound because the prompt environment only adds
+assumptions to that of the safety task, which proves those assertions over
+the same 16 cycles. The depth must therefore not exceed the safety task's.
+In 16 cycles the prompt environment hands off 8 vectors, so every slot is
+reused. Note that the bounds are far from reached there: no hand-off waits
+at all, and the release wait reaches 1 cycle in cycle 9 but never 2. A copy
+of the harness with both bounds set to 1 fails on the release bound, so the
+check is not vacuous, but a wait that grows only after many wraps would go
+unseen.
+
+The reach task needs a depth of 13, because its last cover (the third
+vector out) is first reached in cycle 12.
+
+The proof script maps the memories of the block to flops before it gives
+storage that is never reset a start value of zero. The harness fills only
+the tag, slot and credit fields of the 512-bit reorder rows and the 205-bit
+queue entries, so their other bits stay zero and drop out of the model. In
+the model files of ``make formal`` the safety task shrinks from 1,214 flop
+bits and 3,610 memory bits to 1,036 flop bits. As memories they kept their
+full width and were not covered by the zero start value.
+
+The times below were measured with ``make formal``, the tasks running one
+after another on one core (``taskset -c 3``) of an 8-core machine that other
+jobs kept busy. The wall time of a task runs from its start to the start of
+the next.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Task
+     - Wall time (s)
+     - Processor time (s)
+   * - ``safety``
+     - 247
+     - 241
+   * - ``progress``
+     - 129
+     - 10
+   * - ``reach``
+     - 14
+     - 12
+   * - all of ``make formal``
+     - 390
+     - 266
+
+The progress task spent 121 s of its wall time in the model preparation,
+whose log shows 6 s for the script, so it waited for the machine. An earlier
+run on a core that other jobs shared (``taskset -c 7``) took 1,160 s of wall
+time and 523 s of processor time, 1,099 s and 503 s of them in the safety
+task.
+
+With the release's harness, which checked every assertion again in the
+progress task and kept the memories as arrays, the safety and progress tasks
+of ``make formal`` took 47 to 49 minutes each on the same kind of loaded
+machine, and the reach task 90 s.
+
+The ``induction`` task proves the safety properties without a bound, by
 k-induction at depth 3. It adds strengthening invariants, written as
 assertions over the harness's state and the design's state under the
 ``INVARIANTS`` define. They relate the vector queue to the source, the grant
 FIFO and the pool to the reference ledger's chain of grants, each slot's
 stored cap or credit to the slot's state, the result arbiter's beats to the
-engines, and the egress buffer to the vectors released. The proof passes.
-``make formal-induction`` took 27 minutes on a loaded machine (18 minutes of
-processor time), too long for CI, so ``make formal`` leaves it out. You run
-it with:
+engines, and the egress buffer to the vectors released. You run it with:
 
 .. code-block:: sh
 
    make formal-induction
 
-ABC's ``pdr`` on the safety properties without the invariants did not
-converge in 40 minutes, nor in 23 minutes once the job-length limit was in
-the harness.
+The proof passes. With the memories mapped to flops, ``make
+formal-induction`` took 826 s of wall time and 696 s of processor time on the
+busy machine, not pinned to a core. Before the mapping it took 27 minutes on
+a loaded machine (18 minutes of processor time). It stays out of ``make
+formal``, because the bounded safety task checks the same assertions over 16
+cycles in about a third of the processor time.
+
+Solver trials for moving the proofs into CI gave the following results, all
+on the loaded machine.
+
+* Bounded safety at depth 16 with Yices, Boolector or ABC's ``bmc3``
+  instead of Bitwuzla was slower at every depth reached (cycle 11 after
+  64 s, cycle 10 after 32 s and cycle 12 after 104 s, against 56 s to
+  cycle 13 with Bitwuzla).
+* The induction task with Yices, on the model with the memories as arrays,
+  had not finished after 18 minutes.
+* ABC's ``pdr`` with the invariants did not converge in 6 minutes, and
+  without them it had not converged in 40 minutes, nor in 23 minutes once
+  the job-length limit was in the harness.
+* Induction at depth 1 needs two more invariants (the egress buffer's count
+  with a read in flight stays at most 2, and no counter passes the one
+  behind it). With them the step had not finished with Yices after 15
+  minutes.
+* The progress bounds by k-induction at depth 8, with the safety
+  invariants assumed, fail on a state in which the harness's flag of a
+  written slot belongs to an older vector of that slot. By reasoning, not
+  confirmed with a trace, clearing the flag when the older vector leaves
+  can also hide the write of the newer vector, and with it a release wait.
 
 Storage that is never reset starts at zero in the proof (``setundef -init
 -zero``): the queue and grant FIFO entries, the ledger's slot values, the
