@@ -23,9 +23,9 @@ plain: read_slang -D SYNTHESIS -D FORMAL --top kur_dispatch_fv kur_pkg.sv kur_fi
 progress: read_slang -D SYNTHESIS -D FORMAL -D PROGRESS --top kur_dispatch_fv kur_pkg.sv kur_fifo.sv kur_ram_1r1w.sv kur_ledger.sv kur_result_arb.sv kur_rob.sv kur_dispatch.sv kur_dispatch_fv.sv
 induction: read_slang -D SYNTHESIS -D FORMAL -D INVARIANTS --top kur_dispatch_fv kur_pkg.sv kur_fifo.sv kur_ram_1r1w.sv kur_ledger.sv kur_result_arb.sv kur_rob.sv kur_dispatch.sv kur_dispatch_fv.sv
 prep -top kur_dispatch_fv
-# Map the memories to flops so that they start at zero like the other
-# storage. Their rows are mostly constant zero, which then drops out of the
-# model; as arrays they stayed full width and set the proof time.
+# Map the memories to flops, which start at zero like the other storage, so
+# that row bits which only ever hold zero drop out of the model. Kept as
+# arrays, the rows stayed full width and set the proof time.
 memory_map
 # Storage that is never reset starts at zero, so data that only ever holds
 # zeros is removed; the tags start at one to keep a stale row visible
