@@ -1151,7 +1151,12 @@ and 5 cycles beyond it: with every record and every vector taking two beats
 and no idle cycles, vector 4 is handed off into slot 0, which vector 0 has
 left, in cycle 10 (the ``reach`` task covers this). Engines that idle
 between claims or beats reach the same reuse later, possibly past the bound,
-which the ``induction`` task below covers.
+which the ``induction`` task below covers. The release's shorter result path
+brings the reuse and egress covers of the reach task 2 cycles earlier than
+the previous revision of the arbiter and reorder buffer (there the same
+reuse was in cycle 12), so the depth of 16 now reaches 2 cycles further past
+the first wrap. Each added cycle about doubles the time of the bounded run,
+which accounts for most of its growth from about 7 to 48 minutes.
 
 The progress task checks only the two bounds (the labels ``handoff_bound``
 and ``release_bound``) and takes every other assertion of the harness as an
