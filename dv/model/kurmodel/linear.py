@@ -1,5 +1,7 @@
 # Matched filter, solver and precoder
 
+import numpy as np
+
 from .preprocess import D_SCALE, rnd, sat
 
 B_MIN, B_MAX = -(1 << 31), (1 << 31) - 1
@@ -13,21 +15,31 @@ def _sample(value):
     return int(value.real), int(value.imag)
 
 
+def _columns(context, antennas):
+    """Integer I and Q of the channel columns in tree order, kept on the context."""
+    cached = context.columns
+    if cached is None or cached[0] != antennas:
+        perm = [level.layer for level in context.levels]
+        h = np.asarray(context.h)[:antennas, perm]
+        cached = context.columns = (antennas, h.real.T.astype(np.int64), h.imag.T.astype(np.int64))
+    return cached[1], cached[2]
+
+
 def matched_filter(context, desc, y):
     """b in tree order (Q16.16 pairs), levels at or above N zero."""
     exp = context.block_exp
-    samples = [_sample(value) for value in y[: desc.antennas]]
+    h_re, h_im = _columns(context, desc.antennas)
+    y = np.asarray(y[: desc.antennas])
+    y_re = y.real.astype(np.int64)
+    y_im = y.imag.astype(np.int64)
+
+    # Exact in 64 bits: at most 32 products of two 16-bit samples a term
+    sums_re = (h_re @ y_re + h_im @ y_im).tolist()
+    sums_im = (h_re @ y_im - h_im @ y_re).tolist()
     out = [(0, 0)] * MAX_LEVELS
     for t, level in enumerate(context.levels):
-        layer = level.layer
-        column = [_sample(context.h[a][layer]) for a in range(desc.antennas)]
-        re = 0
-        im = 0
-        for (hr, hi), (yr, yi) in zip(column, samples):
-            re += hr * yr + hi * yi
-            im += hr * yi - hi * yr
-        scale = D_SCALE[desc.mods[layer]]
-        out[t] = (sat(rnd(scale * re, 2 * exp), B_MIN, B_MAX), sat(rnd(scale * im, 2 * exp), B_MIN, B_MAX))
+        scale = D_SCALE[desc.mods[level.layer]]
+        out[t] = (sat(rnd(scale * sums_re[t], 2 * exp), B_MIN, B_MAX), sat(rnd(scale * sums_im[t], 2 * exp), B_MIN, B_MAX))
     return out
 
 
@@ -89,18 +101,19 @@ def precode(context, desc, s):
     u = forward(context, v)
     w = backward(context, u)
     shift = 2 * context.block_exp - 4
+    h_re, h_im = _columns(context, desc.antennas)
+    count = len(context.levels)
+    w_re = np.array([w[t][0] for t in range(count)], dtype=np.int64)
+    w_im = np.array([w[t][1] for t in range(count)], dtype=np.int64)
+
+    # Exact in 64 bits: at most 8 products of a 16-bit sample and a 24-bit w a term
+    sums_re = (w_re @ h_re - w_im @ h_im).tolist()
+    sums_im = (w_im @ h_re + w_re @ h_im).tolist()
     out = []
     saturated = 0
     for a in range(desc.antennas):
-        re = 0
-        im = 0
-        for t, level in enumerate(context.levels):
-            hr, hi = _sample(context.h[a][level.layer])
-            wr, wi = w[t]
-            re += hr * wr - hi * wi
-            im += hr * wi + hi * wr
-        x_re = rnd(desc.beta * re, shift)
-        x_im = rnd(desc.beta * im, shift)
+        x_re = rnd(desc.beta * sums_re[a], shift)
+        x_im = rnd(desc.beta * sums_im[a], shift)
         clamped_re = sat(x_re, X_MIN, X_MAX)
         clamped_im = sat(x_im, X_MIN, X_MAX)
         saturated += int(clamped_re != x_re or clamped_im != x_im)

@@ -61,6 +61,11 @@ def flipped(k0, side, size):
     return tuple(result)
 
 
+# Rank orders and flip indices of every size, by nearest index and side
+ORDERS = {size: [[order(k0, side, size) for side in (UP, DOWN)] for k0 in range(size)] for size in (2, 4, 8, 16)}
+FLIPS = {size: [[flipped(k0, side, size) for side in (UP, DOWN)] for k0 in range(size)] for size in (2, 4, 8, 16)}
+
+
 def nearest(a, e, size):
     """Nearest index k0 and side for a dimension value A and slicing scale E."""
     k0 = 0

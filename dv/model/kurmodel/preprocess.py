@@ -157,6 +157,7 @@ class Context:
     inverse_diag: list = field(default_factory=list)
     factorizations: int = 1
     h: object = None
+    columns: object = field(default=None, repr=False, compare=False)
 
     @property
     def perm(self):

@@ -1,12 +1,13 @@
 # Tuple search
 
-from bisect import insort
+from bisect import bisect_left, insort
 from dataclasses import dataclass, field
 
 import numpy as np
 
 from . import pam
 from .descriptor import BITS_PER_SYMBOL
+from .pam import DOWN, UP
 
 INF = (1 << 40) - 1
 FULL_TUPLE = 16
@@ -27,6 +28,7 @@ class EngineContext:
     mods: list
     clip: int
     layers: list = field(default_factory=list)
+    tables: object = field(default=None, repr=False, compare=False)
 
     @property
     def levels(self):
@@ -49,68 +51,118 @@ class _Level:
     __slots__ = ("parent", "order_i", "order_q", "cost_i", "cost_q", "stair", "next")
 
 
+# Gray bits of every symbol, by PAM size, I index and Q index
+SYMBOL_BITS = {
+    size: [[tuple(pam.symbol_bits(i, q, size)) for q in range(size)] for i in range(size)] for size in (2, 4, 8, 16)
+}
+
+
+class _Tables:
+    """Per-level constants of one context, shared by its vectors' searches."""
+
+    def __init__(self, ctx):
+        self.sizes = [pam.pam_size(mod) for mod in ctx.mods]
+        self.slicing = [min(max(e, 0), rd) for e, rd in zip(ctx.eraw, ctx.rd)]
+        self.offsets = [0]
+        for mod in ctx.mods:
+            self.offsets.append(self.offsets[-1] + BITS_PER_SYMBOL[mod])
+
+        # Slicer thresholds, and the two cost terms of each index
+        self.bounds = []
+        self.centres = []
+        self.shifts = []
+        self.terms = []
+        for level, size in enumerate(self.sizes):
+            e = self.slicing[level]
+            rd = ctx.rd[level]
+            weight = rd * (rd - e)
+            top = (size - 1) * (size - 1)
+            values = [pam.level_value(index, size) for index in range(size)]
+            # A negative scale would reverse the thresholds, so such a level slices as before
+            self.bounds.append([e * (2 * j - size) for j in range(1, size)] if e >= 0 else None)
+            self.centres.append([e * x for x in values])
+            self.shifts.append([rd * x for x in values])
+            self.terms.append([weight * (top - x * x) for x in values])
+
+        self.symbol_bits = [SYMBOL_BITS[size] for size in self.sizes]
+
+
+def _tables(ctx):
+    tables = ctx.tables
+    if tables is None:
+        tables = ctx.tables = _Tables(ctx)
+    return tables
+
+
 def search(z, ctx, tuple_size, cap):
     """Run one path's search; returns a SearchResult."""
     levels = ctx.levels
-    sizes = [pam.pam_size(mod) for mod in ctx.mods]
-    slicing = [min(max(e, 0), rd) for e, rd in zip(ctx.eraw, ctx.rd)]
-    weights = [rd * (rd - e) for rd, e in zip(ctx.rd, slicing)]
-    offsets = [0]
-    for mod in ctx.mods:
-        offsets.append(offsets[-1] + BITS_PER_SYMBOL[mod])
-    total_bits = offsets[-1]
-    leaf_bits = offsets[1]
+    tables = _tables(ctx)
+    sizes = tables.sizes
+    bounds = tables.bounds
+    centres = tables.centres
+    shifts = tables.shifts
+    terms = tables.terms
+    symbol_bits = tables.symbol_bits
+    total_bits = tables.offsets[-1]
+    leaf_bits = tables.offsets[1]
     clip = ctx.clip
-
-    def dimension_costs(a, level, indices):
-        size = sizes[level]
-        rd = ctx.rd[level]
-        weight = weights[level]
-        top = (size - 1) * (size - 1)
-        out = []
-        for index in indices:
-            x = 2 * index - (size - 1)
-            d = a - rd * x
-            out.append((d * d + weight * (top - x * x)) >> 16)
-        return out
+    rc = ctx.rc
+    orders = pam.ORDERS
+    flips = pam.FLIPS
 
     hyp = None
     best = INF
     counters = [INF] * total_bits
     tuple_list = []
-    symbols = [None] * levels
     nodes = 0
 
+    # Bits of levels l and above along the current path
+    path_bits = [()] * (levels + 1)
+
+    # Nearest index and side of a dimension value
+    def nearest(a, level):
+        if bounds[level] is None:
+            return pam.nearest(a, tables.slicing[level], sizes[level])
+        k0 = bisect_left(bounds[level], a)
+        return k0, UP if a > centres[level][k0] else DOWN
+
     def resolve_leaf(parent, a):
-        nonlocal hyp, best
-        size = sizes[0]
-        k0_i, side_i = pam.nearest(a[0], slicing[0], size)
-        k0_q, side_q = pam.nearest(a[1], slicing[0], size)
-        flip_i = pam.flipped(k0_i, side_i, size)
-        flip_q = pam.flipped(k0_q, side_q, size)
-        near_i, *far_i = dimension_costs(a[0], 0, (k0_i,) + flip_i)
-        near_q, *far_q = dimension_costs(a[1], 0, (k0_q,) + flip_q)
+        nonlocal hyp, best, counters
+        a_i, a_q = a
+        k0_i, side_i = nearest(a_i, 0)
+        k0_q, side_q = nearest(a_q, 0)
+        shift = shifts[0]
+        term = terms[0]
+        d = a_i - shift[k0_i]
+        near_i = (d * d + term[k0_i]) >> 16
+        d = a_q - shift[k0_q]
+        near_q = (d * d + term[k0_q]) >> 16
         leaf_metric = parent + near_i + near_q
-        counter_leaf = [parent + c + near_q for c in far_i] + [parent + near_i + c for c in far_q]
-        bits = pam.symbol_bits(k0_i, k0_q, size)
-        for level in range(1, levels):
-            size_l = sizes[level]
-            bits += pam.symbol_bits(symbols[level][0], symbols[level][1], size_l)
+        base_i = parent + near_q
+        base_q = parent + near_i
+        counter_leaf = [base_i + (((a_i - shift[k]) ** 2 + term[k]) >> 16) for k in flips[sizes[0]][k0_i][side_i]]
+        counter_leaf += [base_q + (((a_q - shift[k]) ** 2 + term[k]) >> 16) for k in flips[sizes[0]][k0_q][side_q]]
+        bits = symbol_bits[0][k0_i][k0_q] + path_bits[1]
 
         if hyp is None or leaf_metric < best:
-            for j in range(total_bits):
-                if hyp is not None and bits[j] != hyp[j]:
-                    counters[j] = best
-                if j < leaf_bits:
-                    counters[j] = min(counters[j], counter_leaf[j])
+            if hyp is not None:
+                counters = [best if bit != held else count for bit, held, count in zip(bits, hyp, counters)]
+            for j in range(leaf_bits):
+                if counter_leaf[j] < counters[j]:
+                    counters[j] = counter_leaf[j]
             best = leaf_metric
             hyp = bits
         else:
-            for j in range(total_bits):
+            for j in range(leaf_bits):
                 if bits[j] != hyp[j]:
-                    counters[j] = min(counters[j], leaf_metric)
-                elif j < leaf_bits:
-                    counters[j] = min(counters[j], counter_leaf[j])
+                    if leaf_metric < counters[j]:
+                        counters[j] = leaf_metric
+                elif counter_leaf[j] < counters[j]:
+                    counters[j] = counter_leaf[j]
+            for j in range(leaf_bits, total_bits):
+                if bits[j] != hyp[j] and leaf_metric < counters[j]:
+                    counters[j] = leaf_metric
 
         if len(tuple_list) < tuple_size:
             insort(tuple_list, leaf_metric)
@@ -120,15 +172,18 @@ def search(z, ctx, tuple_size, cap):
 
     def next_child(state, size):
         stair = state.stair
+        cost_i = state.cost_i
+        cost_q = state.cost_q
         chosen = None
         chosen_cost = 0
         for i in range(size):
-            if stair[i] < size and (i == 0 or stair[i - 1] > stair[i]):
-                value = state.cost_i[i] + state.cost_q[stair[i]]
+            step = stair[i]
+            if step < size and (i == 0 or stair[i - 1] > step):
+                value = cost_i[i] + cost_q[step]
                 if chosen is None or value < chosen_cost:
                     chosen = i
                     chosen_cost = value
-            elif stair[i] == 0 and i > 0:
+            elif step == 0 and i > 0:
                 break
         state.next = None if chosen is None else (chosen, state.parent + chosen_cost)
 
@@ -136,12 +191,16 @@ def search(z, ctx, tuple_size, cap):
         size = sizes[level]
         state = _Level()
         state.parent = parent
-        k0_i, side_i = pam.nearest(a[0], slicing[level], size)
-        k0_q, side_q = pam.nearest(a[1], slicing[level], size)
-        state.order_i = pam.order(k0_i, side_i, size)
-        state.order_q = pam.order(k0_q, side_q, size)
-        state.cost_i = dimension_costs(a[0], level, state.order_i)
-        state.cost_q = dimension_costs(a[1], level, state.order_q)
+        a_i, a_q = a
+        k0_i, side_i = nearest(a_i, level)
+        k0_q, side_q = nearest(a_q, level)
+        order = orders[size]
+        state.order_i = order[k0_i][side_i]
+        state.order_q = order[k0_q][side_q]
+        shift = shifts[level]
+        term = terms[level]
+        state.cost_i = [(((a_i - shift[k]) ** 2 + term[k]) >> 16) for k in state.order_i]
+        state.cost_q = [(((a_q - shift[k]) ** 2 + term[k]) >> 16) for k in state.order_q]
         state.stair = [0] * size
         next_child(state, size)
         return state
@@ -158,6 +217,7 @@ def search(z, ctx, tuple_size, cap):
         residual[levels] = [tuple(value) for value in z]
         active[levels - 1] = activate(levels - 1, 0, z[levels - 1])
         radius = INF
+        full = tuple_size == FULL_TUPLE
         while True:
             if nodes == cap:
                 capped = True
@@ -174,8 +234,8 @@ def search(z, ctx, tuple_size, cap):
 
             # Radius terms from the start of the step
             start_count = INF
-            if tuple_size == FULL_TUPLE and hyp is not None:
-                start_count = max(min(c, best + clip) for c in counters)
+            if full and hyp is not None:
+                start_count = min(max(counters), best + clip)
 
             # Visit the child
             state = active[level]
@@ -183,19 +243,19 @@ def search(z, ctx, tuple_size, cap):
             column = state.stair[row]
             index_i = state.order_i[row]
             index_q = state.order_q[column]
-            symbols[level] = (index_i, index_q)
+            path_bits[level] = symbol_bits[level][index_i][index_q] + path_bits[level + 1]
             nodes += 1
             state.stair[row] += 1
-            next_child(state, sizes[level])
+            size = sizes[level]
+            next_child(state, size)
 
             # Cancel the symbol from the rows below
-            size = sizes[level]
             x_re = 2 * index_i - (size - 1)
             x_im = 2 * index_q - (size - 1)
             above = residual[level + 1]
             rows = []
             for k in range(level):
-                r_re, r_im = ctx.rc[k][level]
+                r_re, r_im = rc[k][level]
                 rows.append((above[k][0] - (r_re * x_re - r_im * x_im), above[k][1] - (r_re * x_im + r_im * x_re)))
             residual[level] = rows
 
@@ -210,13 +270,13 @@ def search(z, ctx, tuple_size, cap):
             clip_radius = best + clip if hyp is not None else INF
             tuple_radius = tuple_list[-1] if len(tuple_list) == tuple_size else INF
             radius = min(tuple_radius, clip_radius)
-            if tuple_size == FULL_TUPLE:
+            if full:
                 radius = max(radius, min(start_count, clip_radius))
 
     has_counter = [int(c != INF) for c in counters]
     diff = [min(c - best, clip) & DIFF_MASK if c != INF else 0 for c in counters]
     return SearchResult(
-        hyp=hyp,
+        hyp=None if hyp is None else list(hyp),
         has_counter=has_counter,
         diff=diff,
         nodes=nodes,
