@@ -30,6 +30,21 @@ def candidate_grid(points):
     return np.stack([grid.ravel() for grid in grids], axis=1)
 
 
+def _adds_in_order():
+    """True when a row sum over a short last axis adds the columns left to right."""
+    rows = np.random.default_rng(0).standard_normal((4096, 4)) * np.geomspace(1.0, 1e12, 4)
+    for count in range(2, 5):
+        total = rows[:, 0]
+        for column in range(1, count):
+            total = total + rows[:, column]
+        if not np.array_equal(np.sum(rows[:, :count], axis=1), total):
+            return False
+    return True
+
+
+ADDS_IN_ORDER = _adds_in_order()
+
+
 class ExhaustiveMaxLog:
     """Exhaustive max-log detection over one channel in floating point.
 
@@ -45,13 +60,45 @@ class ExhaustiveMaxLog:
         self.upper, self.reducer = reduce_channel(h, rho, weights)
         candidates = candidate_grid(self.points)
         self.products = candidates @ self.upper.T
+        self.columns = self._columns()
+
+    def _columns(self):
+        """Distinct entries of each product column, or None.
+
+        Column k depends only on the points of layers k and up, so its
+        distinct values fill a smaller grid that broadcasts over the rest.
+        The grid is used only where the products match it exactly, and only
+        where the row sum adds its columns in order, so that metrics() gives
+        the same bits either way.
+        """
+        layers = len(self.sizes)
+        if not ADDS_IN_ORDER or layers > 4:
+            return None
+        grid = self.products.reshape(self.sizes + [layers])
+        columns = []
+        for k in range(layers):
+            distinct = grid[(0,) * k + (Ellipsis, k)]
+            shape = [1] * k + self.sizes[k:]
+            if not np.array_equal(grid[..., k], np.broadcast_to(distinct, self.sizes)):
+                return None
+            columns.append((np.ascontiguousarray(distinct.real).reshape(shape),
+                            np.ascontiguousarray(distinct.imag).reshape(shape)))
+        return columns
 
     def metrics(self, y):
         """Metric of every candidate for one received vector."""
         z = self.reducer(y)
-        residual = self.products - z[np.newaxis, :]
-        flat = np.sum(residual.real**2 + residual.imag**2, axis=1)
-        return flat.reshape(self.sizes)
+        if self.columns is None:
+            residual = self.products - z[np.newaxis, :]
+            flat = np.sum(residual.real**2 + residual.imag**2, axis=1)
+            return flat.reshape(self.sizes)
+        metric = None
+        for k, (real, imag) in enumerate(self.columns):
+            d_re = real - z[k].real
+            d_im = imag - z[k].imag
+            square = d_re * d_re + d_im * d_im
+            metric = square if metric is None else metric + square
+        return metric
 
     def detect(self, y):
         """Return hard indices per layer, ML metric and per-bit minima.
