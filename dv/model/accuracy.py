@@ -9,6 +9,7 @@ import struct
 import subprocess
 import sys
 import time
+from functools import lru_cache
 
 # Keep BLAS on one thread: the matrices are small and the regression runs
 # several tests side by side
@@ -146,23 +147,33 @@ def read_egress(path):
 
 
 # Floating-point exhaustive max-log, independent of the model
+@lru_cache(maxsize=None)
 def layer_points(mod):
-    """PAM levels and Gray bits (most significant first) of one dimension."""
+    """PAM levels and Gray bits (most significant first) of one dimension, read only."""
     size = pam.pam_size(mod)
     width = size.bit_length() - 1
     levels = np.arange(size) * 2.0 - (size - 1)
     gray = np.arange(size) ^ (np.arange(size) >> 1)
     bits = (gray[:, None] >> np.arange(width - 1, -1, -1)[None, :]) & 1
+    levels.flags.writeable = False
+    bits.flags.writeable = False
     return levels, bits
 
 
+@lru_cache(maxsize=None)
 def symbol_bit_sets(mod):
     """For each symbol bit and value, the symbol indices (I index * M + Q index) that carry it."""
     size = pam.pam_size(mod)
     _, bits = layer_points(mod)
     index = np.arange(size * size)
     table = np.concatenate([bits[index // size], bits[index % size]], axis=1)
-    return [(j, value, np.flatnonzero(table[:, j] == value)) for j in range(table.shape[1]) for value in (0, 1)]
+    sets = []
+    for j in range(table.shape[1]):
+        for value in (0, 1):
+            symbols = np.flatnonzero(table[:, j] == value)
+            symbols.flags.writeable = False
+            sets.append((j, value, symbols))
+    return tuple(sets)
 
 
 def unit_scale(mod):
@@ -232,13 +243,16 @@ def float_maxlog(h, y, mods):
     offsets = np.concatenate([[0], np.cumsum([2 * w for w in widths])])
     minima = np.zeros((vectors, offsets[-1], 2))
     width = widths[leaf]
+
+    # Best metric through each leaf level; rounding is monotonic, so the
+    # least of these over a bit's levels equals the minimum taken the long way
+    through_i = (parent_metric[None, :, :] + cost_i + min_q[None, :, :]).min(axis=2)
+    through_q = ((parent_metric + min_i)[None, :, :] + cost_q).min(axis=2)
     for b in range(width):
         for value in (0, 1):
             chosen = leaf_bits[:, b] == value
-            through_i = parent_metric + cost_i[chosen].min(axis=0) + min_q
-            through_q = parent_metric + min_i + cost_q[chosen].min(axis=0)
-            minima[:, offsets[leaf] + b, value] = through_i.min(axis=1)
-            minima[:, offsets[leaf] + width + b, value] = through_q.min(axis=1)
+            minima[:, offsets[leaf] + b, value] = through_i[chosen].min(axis=0)
+            minima[:, offsets[leaf] + width + b, value] = through_q[chosen].min(axis=0)
     shape = [vectors] + [pam.pam_size(mods[l]) ** 2 for l in order[1:]]
     for column, l in enumerate(order[1:]):
         others = tuple(axis + 1 for axis in range(len(order) - 1) if axis != column)
@@ -278,7 +292,10 @@ def fixed_exhaustive(ctx, z):
         values = np.arange(size, dtype=np.int64) * 2 - (size - 1)
         d = a[None, :, :] - ctx.rd[level] * values[:, None, None]
         top = weights[level] * ((size - 1) ** 2 - values * values)
-        return (d * d + top[:, None, None]) >> 16
+        d *= d
+        d += top[:, None, None]
+        d >>= 16
+        return d
 
     # Residuals are level x (re, im) x vector x candidate
     metric = np.zeros((vectors, 1), dtype=np.int64)
@@ -321,11 +338,13 @@ def fixed_exhaustive(ctx, z):
     widths = [size.bit_length() - 1 for size in sizes]
     minima = np.zeros((vectors, sum(2 * w for w in widths), 2), dtype=np.int64)
     _, leaf_bits = layer_points(ctx.mods[0])
+    through_i = (metric[None, :, :] + cost_i + min_q[None, :, :]).min(axis=2)
+    through_q = (metric[None, :, :] + min_i[None, :, :] + cost_q).min(axis=2)
     for b in range(widths[0]):
         for value in (0, 1):
             mask = leaf_bits[:, b] == value
-            minima[:, b, value] = (metric + cost_i[mask].min(axis=0) + min_q).min(axis=1)
-            minima[:, widths[0] + b, value] = (metric + min_i + cost_q[mask].min(axis=0)).min(axis=1)
+            minima[:, b, value] = through_i[mask].min(axis=0)
+            minima[:, widths[0] + b, value] = through_q[mask].min(axis=0)
     offset = 2 * widths[0]
     shape = [vectors] + [sizes[level] ** 2 for level in range(levels - 1, 0, -1)]
     for level in range(1, levels):
