@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Reference of the tuple search for the engine testbench, from doc/detection.rst."""
 
-import itertools
+import numpy as np
 
 PAM_OF_MOD = (2, 4, 8, 16)
 METRIC_INF = (1 << 40) - 1
@@ -297,36 +297,50 @@ class Search:
 
 
 def exhaustive(ctx, z):
-    """Fixed-point exhaustive ML metric, ML bits and per-bit counter minima."""
+    """Fixed-point exhaustive ML metric, ML bits and per-bit counter minima.
+
+    Leaves are enumerated root level first with Q fastest, and the ML leaf is
+    the first of least metric in that order.
+    """
     layers = ctx.layers
-    best = None
-    leaves = []
-    sizes = [ctx.levels[l].size for l in range(layers)]
-    choices = [list(itertools.product(range(s), range(s))) for s in sizes]
-    for combo in itertools.product(*[choices[l] for l in range(layers - 1, -1, -1)]):
-        symbols = list(reversed(combo))
-        res = [Gauss(*z[k]) for k in range(layers)]
-        metric = 0
-        for l in range(layers - 1, -1, -1):
-            level = ctx.levels[l]
-            index_i, index_q = symbols[l]
-            a = res[l]
-            metric += level.cost(a.real, index_i) + level.cost(a.imag, index_q)
-            x = Gauss(level_value(level.size, index_i), level_value(level.size, index_q))
-            for k in range(l):
-                re, im = ctx.r_rows[k][l]
-                res[k] = res[k] - Gauss(re, im) * x
-        bits = []
-        for l in range(layers):
-            bits += symbol_bits(ctx.levels[l].size, *symbols[l])
-        leaves.append((metric, bits))
-        if best is None or metric < best[0]:
-            best = (metric, bits)
-    ml_metric, ml_bits = best
-    counter = [METRIC_INF] * ctx.total_bits
-    for metric, bits in leaves:
-        for j in range(ctx.total_bits):
-            if bits[j] != ml_bits[j] and metric < counter[j]:
-                counter[j] = metric
-    unique = sum(1 for metric, _ in leaves if metric == ml_metric) == 1
+    metric = np.zeros(1, dtype=np.int64)
+    res_re = np.array([[z[k][0] for k in range(layers)]], dtype=np.int64)
+    res_im = np.array([[z[k][1] for k in range(layers)]], dtype=np.int64)
+    bit_blocks = []
+    for l in range(layers - 1, -1, -1):
+        level = ctx.levels[l]
+        size = level.size
+        values = 2 * np.arange(size, dtype=np.int64) - (size - 1)
+        offset = level.v * (level.xmax ** 2 - values * values)
+
+        # Exact in 64 bits: residuals stay below 2^27 and weights below 2^35
+        def costs(a):
+            d = a[:, None] - level.diag * values[None, :]
+            return (d * d + offset[None, :]) >> 16
+
+        cost_i = costs(res_re[:, l])
+        cost_q = costs(res_im[:, l])
+        count = metric.shape[0]
+        metric = (metric[:, None, None] + (cost_i[:, :, None] + cost_q[:, None, :])).reshape(-1)
+        x_re = np.tile(np.repeat(values, size), count)
+        x_im = np.tile(np.tile(values, size), count)
+        res_re = np.repeat(res_re, size * size, axis=0)
+        res_im = np.repeat(res_im, size * size, axis=0)
+        for k in range(l):
+            re, im = ctx.r_rows[k][l]
+            res_re[:, k] -= re * x_re - im * x_im
+            res_im[:, k] -= re * x_im + im * x_re
+        labels = np.array([symbol_bits(size, i, q) for i in range(size) for q in range(size)], dtype=np.int8)
+        bit_blocks = [np.repeat(block, size * size, axis=0) for block in bit_blocks]
+        bit_blocks.append(np.tile(labels, (count, 1)))
+    bits = np.concatenate(bit_blocks[::-1], axis=1)
+
+    winner = int(np.argmin(metric))
+    ml_metric = int(metric[winner])
+    ml_bits = bits[winner].tolist()
+    counter = []
+    for j in range(ctx.total_bits):
+        other = metric[bits[:, j] != ml_bits[j]]
+        counter.append(min(METRIC_INF, int(other.min())) if other.size else METRIC_INF)
+    unique = int(np.count_nonzero(metric == ml_metric)) == 1
     return ml_metric, ml_bits, counter, unique
