@@ -127,13 +127,18 @@ def search(z, ctx, tuple_size, cap):
         k0 = bisect_left(bounds[level], a)
         return k0, UP if a > centres[level][k0] else DOWN
 
+    leaf_flips = flips[sizes[0]]
+    leaf_shift = shifts[0]
+    leaf_term = terms[0]
+    leaf_symbols = symbol_bits[0]
+
     def resolve_leaf(parent, a):
         nonlocal hyp, best, counters
         a_i, a_q = a
         k0_i, side_i = nearest(a_i, 0)
         k0_q, side_q = nearest(a_q, 0)
-        shift = shifts[0]
-        term = terms[0]
+        shift = leaf_shift
+        term = leaf_term
         d = a_i - shift[k0_i]
         near_i = (d * d + term[k0_i]) >> 16
         d = a_q - shift[k0_q]
@@ -141,9 +146,9 @@ def search(z, ctx, tuple_size, cap):
         leaf_metric = parent + near_i + near_q
         base_i = parent + near_q
         base_q = parent + near_i
-        counter_leaf = [base_i + (((a_i - shift[k]) ** 2 + term[k]) >> 16) for k in flips[sizes[0]][k0_i][side_i]]
-        counter_leaf += [base_q + (((a_q - shift[k]) ** 2 + term[k]) >> 16) for k in flips[sizes[0]][k0_q][side_q]]
-        bits = symbol_bits[0][k0_i][k0_q] + path_bits[1]
+        counter_leaf = [base_i + (((a_i - shift[k]) ** 2 + term[k]) >> 16) for k in leaf_flips[k0_i][side_i]]
+        counter_leaf += [base_q + (((a_q - shift[k]) ** 2 + term[k]) >> 16) for k in leaf_flips[k0_q][side_q]]
+        bits = leaf_symbols[k0_i][k0_q] + path_bits[1]
 
         if hyp is None or leaf_metric < best:
             if hyp is not None:

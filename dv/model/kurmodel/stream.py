@@ -2,6 +2,8 @@
 
 from dataclasses import dataclass, field
 
+import numpy as np
+
 from .descriptor import (
     CODE_OK,
     CODE_STREAM_LONG,
@@ -37,6 +39,16 @@ def sample_word(value):
     return real | (imag << 16)
 
 
+def sample_words(samples):
+    """sample_word of each value, on arrays where the values fit."""
+    values = np.asarray(samples, dtype=complex)
+    if not values.size or not np.abs(values).max() < 2**62:
+        return [sample_word(value) for value in samples]
+    real = values.real.astype(np.int64) & 0xFFFF
+    imag = values.imag.astype(np.int64) & 0xFFFF
+    return (real | (imag << 16)).tolist()
+
+
 def unpack_sample(word):
     real = word & 0xFFFF
     imag = (word >> 16) & 0xFFFF
@@ -51,7 +63,7 @@ def beats_per_vector(desc):
 
 def vector_beats(desc, samples):
     """Lane words of one vector (antenna samples uplink, layer symbols downlink)."""
-    words = [sample_word(value) for value in samples]
+    words = sample_words(samples)
     count = beats_per_vector(desc)
     words += [0] * (count * INGRESS_LANES - len(words))
     return [words[b * INGRESS_LANES : (b + 1) * INGRESS_LANES] for b in range(count)]

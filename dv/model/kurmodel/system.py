@@ -51,7 +51,11 @@ def read_channel(memory, desc, index):
 
 
 def lanes_to_samples(words, count):
-    return np.array([stream.unpack_sample(w) for w in words[:count]])
+    halves = np.array(words[:count], dtype="<u4").view("<i2")
+    samples = np.empty(len(halves) // 2, dtype=complex)
+    samples.real = halves[0::2]
+    samples.imag = halves[1::2]
+    return samples
 
 
 @dataclass
