@@ -349,7 +349,9 @@ def main():
     parser.add_argument("--exhaustive-vectors", type=int, default=15)
     parser.add_argument("--metric-vectors", type=int, default=8)
     parser.add_argument("--gram-channels", type=int, default=60)
-    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    # Count only the cores this process may run on, so that a run pinned to
+    # two cores starts two workers
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--quick", action="store_true", help="fewer vectors, for a smoke run")
     args = parser.parse_args()
     if args.quick:
