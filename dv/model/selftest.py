@@ -351,7 +351,8 @@ def main():
     parser.add_argument("--gram-channels", type=int, default=60)
     # Count only the cores this process may run on, so that a run pinned to
     # two cores starts two workers
-    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    cores = len(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") else os.cpu_count()
+    parser.add_argument("--jobs", type=int, default=cores)
     parser.add_argument("--quick", action="store_true", help="fewer vectors, for a smoke run")
     args = parser.parse_args()
     if args.quick:
