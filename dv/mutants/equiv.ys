@@ -1,24 +1,15 @@
 # Equivalence of the original and the mutated module, signal by signal
 #
-# run.py fills in the module name. Both sides go through the same elaboration
-# and optimization. memory_map and async2sync turn memories and asynchronous
-# resets into registers and logic that the SAT solver can import.
+# run.py fills in the module and the original's netlist. Both sides go
+# through the same elaboration, elaborate.ys, and the original is elaborated
+# once for every proof on its module.
 
-# Elaborate the original
-read_slang --dir-prefix gold/ -f gold/rtl/kur_top.f --top {top}
-prep -flatten -top {top} -run :check
-memory_map
-async2sync
-rename {top} gold
-design -stash gold
-
-# Elaborate the mutant
-read_slang --dir-prefix gate/ -f gate/rtl/kur_top.f --top {top}
-prep -flatten -top {top} -run :check
-memory_map
-async2sync
-rename {top} gate
+# Elaborate the mutant first, so that each side is elaborated by a fresh
+# process, then read the original
+script elaborate.ys
 design -stash gate
+read_rtlil {gold}
+design -stash gold
 
 # Pair the ports, registers and wires of the same name
 design -copy-from gold -as gold gold

@@ -2,7 +2,6 @@
 """Apply each mutant of the table to a copy of the tree and run its test or its proof."""
 
 import argparse
-import concurrent.futures
 import os
 import pathlib
 import re
@@ -11,6 +10,7 @@ import signal
 import subprocess
 import sys
 import tempfile
+import threading
 import time
 
 SUMMARY = re.compile(r"^(?:\w+:\s*)?(\d+) passed, (\d+) failed", re.MULTILINE)
@@ -22,6 +22,7 @@ EQY = "eqy"
 EQUIV = "equiv"
 PROOFS = (EQY, EQUIV)
 EQUIV_SCRIPT = "dv/mutants/equiv.ys"
+ELABORATE_SCRIPT = "dv/mutants/elaborate.ys"
 PROOF_TIMEOUT = 1500
 MAX_WAIVERS = 2
 
@@ -39,6 +40,55 @@ def read_tests(path):
             name, timeout, command = (part.strip() for part in line.split("|", 2))
             tests[name] = (int(timeout), command)
     return tests
+
+
+def read_mutant_tests(path, regression):
+    """Return the tests by name, as (timeout, executable, command), and a list of problems."""
+    tests = {}
+    problems = []
+    for number, line in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        parts = [part.strip() for part in line.split("|", 3)]
+        if len(parts) != 4:
+            problems.append(f"{path}:{number}: expected name | timeout | executable | command")
+            continue
+        name, timeout, executable, command = parts
+        tests[name] = (int(timeout), executable, command)
+        # A test named after a regression entry must run the same command
+        if name in regression and regression[name][1] != command:
+            problems.append(f"{path}:{number}: {name} differs from its regression entry")
+    return tests, problems
+
+
+def child_environment(root):
+    """Return the environment of the tests, with the compiler cache and build width set."""
+    environment = dict(os.environ)
+    if not environment.get("OBJCACHE"):
+        environment["OBJCACHE"] = shutil.which("ccache") or ""
+    if not environment.get("CCACHE_DIR"):
+        environment["CCACHE_DIR"] = str(root / "build" / "ccache")
+
+    # Build every bench at its script's own width, as the regression does.
+    # Verilator groups the C++ files by that width, and a group of one build
+    # is not a cached object of the other, so the mutated copies then reuse
+    # the regression's objects and recompile only the files their line changed.
+    environment.pop("JOBS", None)
+    environment.pop("BUILD", None)
+    return environment
+
+
+def cache_counts(environment):
+    """Return the compiler cache's hits and misses so far, or None without a cache."""
+    if not environment.get("OBJCACHE"):
+        return None
+    result = subprocess.run([environment["OBJCACHE"], "--print-stats"], env=environment,
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        return None
+    counts = dict(line.split("\t", 1) for line in result.stdout.splitlines() if "\t" in line)
+    hits = sum(int(counts.get(key, 0)) for key in ("direct_cache_hit", "preprocessed_cache_hit"))
+    return hits, int(counts.get("cache_miss", 0))
 
 
 def read_waivers(path, ids, limit=MAX_WAIVERS):
@@ -120,9 +170,9 @@ def descendants(root_pid):
     return found
 
 
-def run_command(command, cwd, timeout, shell=False):
+def run_command(command, cwd, timeout, shell=False, env=None):
     """Return (return code or None on time-out, output); a time-out ends the whole group."""
-    with subprocess.Popen(command, shell=shell, cwd=cwd, stdout=subprocess.PIPE,
+    with subprocess.Popen(command, shell=shell, cwd=cwd, env=env, stdout=subprocess.PIPE,
                           stderr=subprocess.STDOUT, text=True, errors="replace",
                           start_new_session=True) as process:
         try:
@@ -140,48 +190,109 @@ def run_command(command, cwd, timeout, shell=False):
     return process.returncode, output
 
 
-def run_test(test, tests, cwd):
-    """Run one regression test in a tree and return (outcome, detail)."""
+def run_test(test, tests, cwd, environment):
+    """Run one test in a tree and return (outcome, detail)."""
     if test not in tests:
-        return "error", f"test '{test}' is not in the regression list"
-    timeout, command = tests[test]
+        return "error", f"test '{test}' is not in the mutant test list"
+    timeout, executable, command = tests[test]
     log = cwd / "test.log"
-    returncode, output = run_command(command, cwd, timeout, shell=True)
+    returncode, output = run_command(command, cwd, timeout, shell=True, env=environment)
     log.write_text(output)
     if returncode is None:
         return "timeout", f"wall-clock time-out after {timeout} s (log {log})"
     summaries = SUMMARY.findall(output)
     if returncode != 0 or not summaries or int(summaries[-1][1]) != 0:
+        if not (cwd / executable).exists():
+            return "unbuilt", f"{test} did not build {executable} (log {log})"
         return "failed", f"{test} failed (log {log})"
+    if not (cwd / executable).exists():
+        return "error", f"{test} passed but left no {executable} (log {log})"
     return "passed", f"{test} passed"
 
 
-def run_baseline(test, tests, root, build):
-    """Run a test on an unmutated copy, so that a failure can count as a kill."""
-    copy = build / "baseline" / test
+def copy_tree(root, copy):
     fresh(copy)
     for folder in ("rtl", "dv"):
         shutil.copytree(root / folder, copy / folder,
                         ignore=shutil.ignore_patterns("__pycache__"))
-    return run_test(test, tests, copy)
 
 
-def run_proof(row, root, build):
+def run_baseline(test, tests, root, build, environment):
+    """Run a test on an unmutated copy, so that a failure can count as a kill."""
+    copy = build / "baseline" / test
+    copy_tree(root, copy)
+    outcome, detail = run_test(test, tests, copy, environment)
+    if outcome == "unbuilt":
+        return "failed", detail
+    return outcome, detail
+
+
+def elaborate_original(top, root, build):
+    """Elaborate the original module once, for every equiv proof on it."""
+    folder = build / "gold" / top
+    fresh(folder)
+    shutil.copytree(root / "rtl", folder / "gold" / "rtl")
+    script = (root / ELABORATE_SCRIPT).read_text().format(side="gold", top=top)
+    (folder / "elaborate.ys").write_text(script)
+    log = folder / "elaborate.log"
+    returncode, output = run_command(
+        ["yosys", "-q", "-l", log.name, "-p", "script elaborate.ys; write_rtlil gold.il"],
+        folder, PROOF_TIMEOUT)
+    if returncode == 0 and (folder / "gold.il").exists():
+        return "elaborated", f"{top} (log {log})"
+    if returncode is None:
+        return "failed", f"time-out after {PROOF_TIMEOUT} s (log {log})"
+    return "failed", f"{top} ended with return code {returncode} (log {log})"
+
+
+def original_netlist(build, top):
+    return build / "gold" / top / "gold.il"
+
+
+def run_proof(row, root, build, lint=True):
     """Check an equivalence proof between the original tree and the mutated copy."""
     copy = build / row["id"]
     fresh(copy)
-    shutil.copytree(root / "rtl", copy / "gold" / "rtl")
+    if row["test"] == EQY:
+        shutil.copytree(root / "rtl", copy / "gold" / "rtl")
     shutil.copytree(root / "rtl", copy / "gate" / "rtl")
     reason = apply(copy / "gate", row)
     if reason:
         return "removed", reason
     if row["test"] == EQUIV:
-        outcome, detail = run_equiv(row, root, copy)
-        if outcome != "proved" and not builds(copy / "gate"):
-            return "removed", "does not build"
-        return outcome, detail
-    if not builds(copy / "gate"):
+        outcome, detail = run_equiv(row, root, build, copy)
+    else:
+        outcome, detail = run_eqy(row, root, copy)
+    if lint and outcome != "proved" and not builds(copy / "gate"):
         return "removed", "does not build"
+    return outcome, detail
+
+
+def controls_build(controls, root, build, built):
+    """Lint the controls, all in one copy when they lie in different files,
+    else or when that copy fails, one copy each. Fill in built by id."""
+    folder = build / "controls"
+    files = [row["file"] for row in controls]
+    if len(set(files)) == len(files):
+        copy = folder / "all"
+        fresh(copy)
+        shutil.copytree(root / "rtl", copy / "rtl")
+        if all(apply(copy, row) is None for row in controls) and builds(copy):
+            built.update((row["id"], True) for row in controls)
+            return "built", f"{len(controls)} controls linted together"
+    for row in controls:
+        copy = folder / row["id"]
+        fresh(copy)
+        shutil.copytree(root / "rtl", copy / "rtl")
+        built[row["id"]] = apply(copy, row) is None and builds(copy)
+    failed = sorted(name for name, good in built.items() if not good)
+    if failed:
+        return "not built", f"{' '.join(failed)} do not build"
+    return "built", f"{len(controls)} controls linted one by one"
+
+
+def run_eqy(row, root, copy):
+    """Prove the mutated module equal to the original with the row's own eqy setup."""
     proof = root / "dv" / "mutants" / "eqy" / f"{row['id']}.eqy"
     if not proof.exists():
         return "error", f"proof {proof.relative_to(root)} is missing"
@@ -198,10 +309,15 @@ def run_proof(row, root, build):
     return "survived", f"{proof.relative_to(root)} ended {status}, not proved (log {log})"
 
 
-def run_equiv(row, root, copy):
+def run_equiv(row, root, build, copy):
     """Prove the mutated module equal to the original, signal by signal."""
     top = pathlib.Path(row["file"]).stem
-    script = (root / EQUIV_SCRIPT).read_text().format(top=top)
+    gold = original_netlist(build, top)
+    if not gold.exists():
+        return "survived", f"{top} has no elaborated original, not proved"
+    elaborate = (root / ELABORATE_SCRIPT).read_text().format(side="gate", top=top)
+    (copy / "elaborate.ys").write_text(elaborate)
+    script = (root / EQUIV_SCRIPT).read_text().format(top=top, gold=gold)
     (copy / "equiv.ys").write_text(script)
     log = copy / "proof.log"
     returncode, output = run_command(["yosys", "-q", "-l", "proof.log", "equiv.ys"], copy,
@@ -227,23 +343,20 @@ def timed(function, *args):
     return outcome, f"{detail}, {time.monotonic() - start:.0f} s"
 
 
-def run_mutant(row, tests, root, build):
+def run_mutant(row, tests, root, build, environment, lint=True):
     """Return (outcome, detail) of the row's test on a mutated copy."""
     if row["test"] in PROOFS:
-        return run_proof(row, root, build)
+        return run_proof(row, root, build, lint)
     copy = build / row["id"]
-    fresh(copy)
-    for folder in ("rtl", "dv"):
-        shutil.copytree(root / folder, copy / folder,
-                        ignore=shutil.ignore_patterns("__pycache__"))
+    copy_tree(root, copy)
     reason = apply(copy, row)
     if reason:
         return "removed", reason
 
-    # Lint only a copy whose test fails, since a build error is no kill
-    outcome, detail = run_test(row["test"], tests, copy)
-    if outcome != "passed" and not builds(copy):
-        return "removed", "does not build"
+    # A failed test whose bench was never built is a build error, and no kill
+    outcome, detail = run_test(row["test"], tests, copy, environment)
+    if outcome == "unbuilt":
+        return "removed", f"does not build; {detail}"
     return outcome, detail
 
 
@@ -263,13 +376,58 @@ def verdict(row, outcome, detail, baseline):
     return "killed", detail
 
 
+class Scheduler:
+    """Run tasks on a fixed number of threads, in the order given, each only once
+    the task it waits for, given as (kind, name), has finished."""
+
+    def __init__(self, jobs):
+        self.jobs = jobs
+        self.pending = []
+        self.finished = set()
+        self.results = []
+        self.condition = threading.Condition()
+
+    def add(self, kind, name, after, function, *args):
+        self.pending.append((kind, name, after, function, args))
+
+    def next_task(self):
+        with self.condition:
+            while self.pending:
+                for index, task in enumerate(self.pending):
+                    if task[2] is None or task[2] in self.finished:
+                        return self.pending.pop(index)
+                self.condition.wait()
+            return None
+
+    def worker(self, report):
+        while (task := self.next_task()) is not None:
+            kind, name, _, function, args = task
+            outcome, detail = timed(function, *args)
+            with self.condition:
+                self.finished.add((kind, name))
+                self.results.append((kind, name, outcome, detail))
+                report(kind, name, outcome, detail)
+                self.condition.notify_all()
+
+    def run(self, report):
+        threads = [threading.Thread(target=self.worker, args=(report,))
+                   for _ in range(self.jobs)]
+        for thread in threads:
+            thread.start()
+        for thread in threads:
+            thread.join()
+        return self.results
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
-    parser.add_argument("--tests", default="dv/tests/regression.list")
+    parser.add_argument("--tests", default="dv/mutants/tests.list",
+                        help="tests that settle the rows, with their bench executables")
+    parser.add_argument("--regression", default="dv/tests/regression.list")
     parser.add_argument("--waived", default="dv/mutants/waived.tsv")
     parser.add_argument("--build", default="build/mutants")
-    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--only", nargs="*", help="mutant ids")
     parser.add_argument("--open", default="dv/mutants/open.tsv", help="survivors not yet closed")
     parser.add_argument("--skip-open", action="store_true", help="leave the open survivors out")
@@ -289,8 +447,9 @@ def main():
         if unknown:
             print(f"mutants: not in the table: {' '.join(unknown)}")
             return 1
-    tests = read_tests(args.tests)
-    waived, problems = read_waivers(args.waived, {row["id"] for row in all_rows})
+    tests, problems = read_mutant_tests(args.tests, read_tests(args.regression))
+    waived, waiver_problems = read_waivers(args.waived, {row["id"] for row in all_rows})
+    problems += waiver_problems
     open_rows, open_problems = read_waivers(args.open, {row["id"] for row in all_rows}, None)
     problems += open_problems
     for problem in problems:
@@ -306,41 +465,67 @@ def main():
     equiv_files = {row["file"] for row in rows if row["test"] == EQUIV}
     controls = [row for row in read_table(args.controls) if row["file"] in equiv_files]
 
-    # Run each test on the unmutated tree alongside the mutants, except for
-    # rows whose line is gone
+    # Run each test on the unmutated tree, except for rows whose line is gone
     baseline_tests = sorted({row["test"] for row in rows
-                             if row["test"] in tests and applies(root, row)})
+                             if row["test"] in tests and applies(root, row)},
+                            key=list(tests).index)
     proofs = sum(1 for row in rows if row["test"] in PROOFS)
+    environment = child_environment(root)
+    if not environment["OBJCACHE"]:
+        print("mutants: no compiler cache found, every bench builds from scratch")
+    cache_before = cache_counts(environment)
     print(f"mutants: running {len(rows)} ({proofs} by proof), {len(controls)} proof controls and "
           f"{len(baseline_tests)} baseline tests on {args.jobs} jobs", flush=True)
+
+    # Start the proofs first, since they take longest, with the controls and
+    # the larger modules ahead, each once its original module is elaborated.
+    # Then build each baseline before the rows of its test, so that a mutated
+    # copy recompiles only what its line changed, with the tests in the order
+    # of their list, the largest benches first.
+    scheduler = Scheduler(args.jobs)
+    proof_rows = [("control", row) for row in controls]
+    proof_rows += [("mutant", row) for row in rows if row["test"] in PROOFS]
+    proof_rows.sort(key=lambda item: (item[0] != "control",
+                                      -(root / item[1]["file"]).stat().st_size))
+    originals = []
+    for _, row in proof_rows:
+        top = pathlib.Path(row["file"]).stem
+        if row["test"] == EQUIV and top not in originals:
+            originals.append(top)
+            scheduler.add("original", top, None, elaborate_original, top, root, build)
+    for kind, row in proof_rows:
+        after = None
+        if row["test"] == EQUIV:
+            after = ("original", pathlib.Path(row["file"]).stem)
+        scheduler.add(kind, row["id"], after, run_mutant, row, tests, root, build, environment,
+                      kind != "control")
+    built = {}
+    if controls:
+        scheduler.add("lint", "controls", None, controls_build, controls, root, build, built)
+    for test in baseline_tests:
+        scheduler.add("baseline", test, None, run_baseline, test, tests, root, build, environment)
+    test_rows = [row for row in rows if row["test"] not in PROOFS]
+    test_rows.sort(key=lambda row: list(tests).index(row["test"]) if row["test"] in tests
+                   else len(tests))
+    for row in test_rows:
+        after = ("baseline", row["test"]) if row["test"] in baseline_tests else None
+        scheduler.add("mutant", row["id"], after, run_mutant, row, tests, root, build, environment)
+
+    def report(kind, name, outcome, detail):
+        if kind == "mutant":
+            print(f"{name} run: {outcome}; {detail}", flush=True)
+        elif kind == "control":
+            print(f"control {name} run: {outcome}; {detail}", flush=True)
+        else:
+            print(f"{kind} {name}: {outcome}; {detail}", flush=True)
+
     baseline = {}
     outcomes = {}
     checked = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {}
-        # Start the proofs first, since they take longest
-        for row in rows:
-            if row["test"] in PROOFS:
-                futures[pool.submit(timed, run_mutant, row, tests, root, build)] = ("mutant", row["id"])
-        for row in controls:
-            futures[pool.submit(timed, run_mutant, row, tests, root, build)] = ("control", row["id"])
-        for test in baseline_tests:
-            futures[pool.submit(timed, run_baseline, test, tests, root, build)] = ("baseline", test)
-        for row in rows:
-            if row["test"] not in PROOFS:
-                futures[pool.submit(timed, run_mutant, row, tests, root, build)] = ("mutant", row["id"])
-        for future in concurrent.futures.as_completed(futures):
-            kind, name = futures[future]
-            outcome, detail = future.result()
-            if kind == "baseline":
-                baseline[name] = (outcome, detail)
-                print(f"baseline {name}: {outcome}; {detail}", flush=True)
-            elif kind == "control":
-                checked[name] = (outcome, detail)
-                print(f"control {name} run: {outcome}; {detail}", flush=True)
-            else:
-                outcomes[name] = (outcome, detail)
-                print(f"{name} run: {outcome}; {detail}", flush=True)
+    for kind, name, outcome, detail in scheduler.run(report):
+        results = {"baseline": baseline, "control": checked, "mutant": outcomes}.get(kind)
+        if results is not None:
+            results[name] = (outcome, detail)
 
     counts = {}
     failures = []
@@ -358,6 +543,8 @@ def main():
     missed = []
     for row in controls:
         outcome, detail = checked[row["id"]]
+        if outcome == "differs" and not built.get(row["id"]):
+            outcome, detail = "removed", "does not build"
         result = "caught" if outcome == "differs" else "missed"
         if result == "missed":
             missed.append(row["id"])
@@ -372,6 +559,11 @@ def main():
         print(f"mutants: proof controls {len(controls) - len(missed)} caught, {len(missed)} missed")
     passed = sum(counts.get(key, 0) for key in ("killed", "proved", "waived"))
     failed = len(failures) + len(missed) + len(problems)
+    cache_after = cache_counts(environment)
+    if cache_before and cache_after:
+        hits = cache_after[0] - cache_before[0]
+        misses = cache_after[1] - cache_before[1]
+        print(f"mutants: compiler cache {hits} hits, {misses} misses")
     print(f"mutants: run time {time.monotonic() - started:.0f} s")
     print(f"mutants: {passed} passed, {failed} failed, {len(skipped)} skipped")
     return 1 if failed else 0
