@@ -402,7 +402,11 @@ class Scheduler:
     def worker(self, report):
         while (task := self.next_task()) is not None:
             kind, name, _, function, args = task
-            outcome, detail = timed(function, *args)
+            # Turn a crash into an error, so that the tasks waiting for this one still run
+            try:
+                outcome, detail = timed(function, *args)
+            except Exception as error:
+                outcome, detail = "error", f"{type(error).__name__}: {error}"
             with self.condition:
                 self.finished.add((kind, name))
                 self.results.append((kind, name, outcome, detail))
