@@ -1234,13 +1234,15 @@ catch one-line faults in the RTL. The faults are deliberate test bugs. Each
 one is applied to a copy of the tree under ``build/mutants/<id>/`` and never
 to the design itself. The table ``dv/mutants/mutants.tsv`` holds one row per
 fault, with the file and line, the old and new text and the check that
-settles it: a test of ``dv/tests/regression.list``, or a proof, either
+settles it: a test of ``dv/mutants/tests.list``, or a proof, either
 ``equiv`` (``dv/mutants/equiv.ys``) or ``eqy`` (``dv/mutants/eqy/<id>.eqy``).
 Run it from the repository root:
 
 .. code-block:: sh
 
-   make mutants JOBS=3
+   make mutants
+
+It runs one row per core, or ``JOBS`` rows when you set it.
 
 ``dv/mutants/draw.py`` draws the rows, half from control logic and half from
 datapath lines. Rows are drawn and committed before any run, and a later
@@ -1270,17 +1272,27 @@ draw only adds rows. A row counts as follows:
      - the test also fails without the mutant
 
 Killed, proved and waived rows pass, survivors and errors fail, and removed
-rows are not counted. The run ends with ``N passed, N failed`` and its run
-time. Each row names the fastest test that kills it. Only the unit benches
+rows are not counted. A failed test whose bench executable is missing did
+not build, so that row is removed. The run ends with ``N passed, N failed``
+and its run time. CI runs every row.
+
+Each row names the smallest test that kills it. Only the unit benches
 qualify, because building the top-level testbench for each copy would take
-longer than the whole run. Every mutated file is reached by a single unit
-bench, and the Gram and Cholesky rows use the tolerance run, which builds
-the same bench as the exact run. CI runs every row.
+longer than the whole run. A test of ``dv/mutants/tests.list`` is a whole
+regression entry or one bench of it. The linear datapath rows run only the
+bench of ``unit_linear`` that holds their file and kills them, and the Gram
+and Cholesky rows use the tolerance run, which builds the same bench as the
+exact run. The benches are built through the compiler cache, each baseline
+ahead of the rows of its test, so a mutated copy recompiles only the C++
+files that its line changed. The cache is ``build/ccache``, which the
+regression fills with the same objects, because each bench is built at its
+script's default width in both runs.
 
 Proofs
 ~~~~~~
 
-A proof runs on the smallest module that holds the line. The ``equiv``
+A proof runs on the smallest module that holds the line. The original
+module is elaborated once for every ``equiv`` proof on it. The ``equiv``
 proof pairs the ports, registers and wires of the original and the mutated
 module by name and proves every pair equal with the Yosys ``equiv`` passes,
 with each undefined value a free input, so it shows sequential equivalence
@@ -1301,11 +1313,17 @@ kill them, and their proofs confirm that they are equivalent.
 Results
 ~~~~~~~
 
-The last run of ``make mutants JOBS=3`` took 30 minutes (1,780 s) on a
-loaded 8-core machine and ended ``30 passed, 0 failed``. Of the 32 rows, 22
+The last run of ``make mutants JOBS=2`` under ``taskset -c 0,1`` on the
+8-core machine, with the compiler cache filled by the regression's unit
+entries as in CI, took 523 s (1,032 s of processor time) and ended
+``30 passed, 0 failed``. The proofs with their originals and controls
+took 433 s of the two jobs' 1,034 s. From an empty cache the same run took
+1,117 s (2,223 s of processor time). Of the 32 rows, 22
 are killed by unit benches, 6 are proved equivalent, 2 are waived (``m10``,
 ``m19``) and 2 are removed (``m02`` does not build, and the line of ``m16``
-is gone). All four controls were caught. The proved rows are:
+is gone). All four controls were caught. The proved rows are listed below,
+and each time leaves out the elaboration of the original, which the proofs
+on one module share:
 
 .. list-table::
    :header-rows: 1
@@ -1319,25 +1337,25 @@ is gone). All four controls were caught. The proved rows are:
      - ``kur_soft_output``
      - a wider cast of the product before the left shift; the product is
        zero-extended either way and the extra upper bits are cut off
-     - ``equiv``, 9 s
+     - ``equiv``, 3 s
    * - ``m23``
      - ``kur_tse_update``
      - ``<=`` for ``<`` in the radius minimum; on a tie both choices give
        the same radius
-     - ``equiv``, 75 s
+     - ``equiv``, 41 s
    * - ``m24``
      - ``kur_float_norm``
      - all-ones default of the leading-one search
-     - ``eqy``, 31 s
+     - ``eqy``, 1 s
    * - ``m25``
      - ``kur_tse_update``
      - one more pass of the bit packing loop
-     - ``equiv``, 81 s
+     - ``equiv``, 40 s
    * - ``m27``
      - ``kur_chol_array``
      - one more pass of the squaring loop
-     - ``equiv``, 50 s
+     - ``equiv``, 27 s
    * - ``m29``
      - ``kur_subst``
      - one more pass of the product clearing loop
-     - ``equiv``, 235 s
+     - ``equiv``, 71 s
