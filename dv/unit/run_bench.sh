@@ -12,10 +12,12 @@ build=$root/build/unit/$name
 cd "$root"
 mkdir -p "$build"
 
+# Compile without optimization and as one file: the benches run for well under
+# a second, so the compile is nearly all of their time
 echo "$name: building $top"
 if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --timescale 1ns/1ps -j "${JOBS:-2}" --top-module "$top" -Mdir "$build/obj" -o sim \
-  -f "$list" > "$build/build.log" 2>&1; then
+  -CFLAGS -O0 -MAKEFLAGS VM_PARALLEL_BUILDS=0 -f "$list" > "$build/build.log" 2>&1; then
   tail -n 30 "$build/build.log"
   echo "$name: build failed"
   exit 1

@@ -10,10 +10,12 @@ mkdir -p "$build"
 cd "$root"
 
 echo "control bench: building"
-# Build without C++ optimization: the bench runs in under a second, but an optimized build takes minutes
+# Build without C++ optimization and as one file: the bench runs in under a
+# second, but an optimized build takes minutes
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   --timescale 1ns/1ps -Idv/unit/ctrl -f dv/unit/ctrl/kur_ctrl_tb.f --top-module kur_ctrl_tb \
-  -Mdir "$build/obj" -o sim -j "${JOBS:-2}" -CFLAGS -O0 > "$build/build.log" 2>&1 || {
+  -Mdir "$build/obj" -o sim -j "${JOBS:-2}" -CFLAGS -O0 -MAKEFLAGS VM_PARALLEL_BUILDS=0 \
+  > "$build/build.log" 2>&1 || {
   tail -n 20 "$build/build.log"
   echo "0 passed, 1 failed"
   exit 1

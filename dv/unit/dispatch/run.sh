@@ -12,10 +12,13 @@ cd "$root"
 echo "dispatch bench: writing stimulus, seed $seed"
 python3 dv/unit/dispatch/dispatch_model.py --seed "$seed" --out "$build/stim.txt"
 
+# Compile without optimization and as one file: the run takes a few seconds,
+# the optimized build over a minute
 echo "dispatch bench: building"
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
   -f dv/unit/dispatch/dispatch_tb.f --top-module kur_dispatch_tb \
-  -Mdir "$build/obj" -o sim -j 2 > "$build/build.log" 2>&1 || {
+  -Mdir "$build/obj" -o sim -j "${JOBS:-2}" -CFLAGS -O0 -MAKEFLAGS VM_PARALLEL_BUILDS=0 \
+  > "$build/build.log" 2>&1 || {
   tail -n 20 "$build/build.log"
   echo "0 passed, 1 failed"
   exit 1

@@ -20,9 +20,12 @@ python3 dv/unit/linear/linear_ref.py --out "$build/cases" || exit 1
 total_passed=0
 total_failed=0
 
+# Compile without optimization and as one file: each bench runs for a few
+# seconds at most, against a minute or more of optimized compile
 for bench in "${benches[@]}"; do
   echo "linear: building $bench"
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "${JOBS:-4}" \
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "${JOBS:-2}" \
+    -CFLAGS -O0 -MAKEFLAGS VM_PARALLEL_BUILDS=0 \
     --top-module "$bench" -Mdir "$build/obj_$bench" -f "dv/unit/linear/$bench.f" \
     > "$build/$bench.build.log" 2>&1; then
     echo "linear: $bench does not build, see $build/$bench.build.log"

@@ -10,8 +10,11 @@ mkdir -p "$out"
 echo "generating cases, seed $seed, $vectors vectors a case"
 python3 dv/unit/tse/gen_cases.py --out "$out/cases" --seed "$seed" --vectors "$vectors" \
   --exhaustive-limit "$exhaustive"
+# Compile without optimization and as one file: the slower run costs less
+# than the optimized compile
 echo "building the testbench"
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-initial unique \
+  -j "${JOBS:-2}" -CFLAGS -O0 -MAKEFLAGS VM_PARALLEL_BUILDS=0 \
   --top-module tb_kur_tse -Mdir "$out/obj" -f dv/unit/tse/tse.f dv/unit/tse/tb_kur_tse.sv \
   > "$out/build.log" 2>&1
 echo "running, random initial state"
