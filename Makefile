@@ -43,8 +43,8 @@ TB_TOP := kur_tb
 TB_LIST := dv/tb/tb.f
 TB_DIR := $(BUILD)/tb/obj
 TB_BIN := $(TB_DIR)/kur_tb
-# Compile the model at -O1 instead of Verilator's -Os: it builds in about a
-# third of the processor time and the cases run faster too
+# Compile the model at -O1 instead of Verilator's -Os: the build takes about
+# half the processor time, and the cases run at much the same speed
 VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--timescale 1ns/1ps --x-initial unique -j $(JOBS) -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
 RTL_SOURCES := $(shell grep -v '^\s*\#' $(TOP_LIST))
