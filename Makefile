@@ -47,8 +47,10 @@ TB_DIR := $(BUILD)/tb/obj
 TB_BIN := $(TB_DIR)/kur_tb
 TB_STAMP := $(BUILD)/tb/sources.sha256
 TB_COVERAGE := --coverage-line --coverage-user
+# Compile the model at -O1 instead of Verilator's -Os: the build takes about
+# half the processor time, and the cases run at much the same speed
 VERILATOR_SIM := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--timescale 1ns/1ps --x-initial unique -j $(JOBS)
+	--timescale 1ns/1ps --x-initial unique -j $(JOBS) -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
 RTL_SOURCES := $(shell grep -v '^\s*\#' $(TOP_LIST))
 TB_SOURCES := $(shell grep -v '^\s*\#' $(TB_LIST))
 COV_SOURCES := $(shell grep -v '^\s*\#' $(COV_LIST))

@@ -24,7 +24,7 @@ from run_tests import Coverage, digest, execute, judge, plan, read_list  # noqa:
 
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
-VALUE_OPTIONS = {"--timescale", "--x-initial", "-CFLAGS", "-LDFLAGS"}
+VALUE_OPTIONS = {"--timescale", "--x-initial", "-CFLAGS", "-LDFLAGS", "-MAKEFLAGS"}
 TOP_LISTS = ["-f", "rtl/kur_top.f", "-f", "dv/tb/tb.f", "-f", "dv/coverage/cov.f"]
 REGRESSION_LIST = ROOT / "dv" / "tests" / "regression.list"
 RANDOM_START = "+verilator+rand+reset+"
