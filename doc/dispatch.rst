@@ -332,7 +332,8 @@ base and limit below 16 and nodes below 32. Its tasks are:
    * - ``reach``
      - covers three vectors out and hand-offs into reused slots with credit
 
-The proofs are bounded at 16 cycles, which reaches the first reuse of every
-slot and the credit it carries. You run them with
-``sby -f --prefix ../../build/formal/kur_dispatch kur_dispatch.sby`` in
-``dv/formal``.
+The safety and progress tasks are bounded at 16 cycles and the covers at
+13, which reaches the first reuse of every slot and the credit it carries.
+You run them with ``make formal``, and the unbounded proof of the safety
+properties with ``make formal-induction``. The test plan
+(``verification.rst``, Formal proofs) gives each task's depth and time.
