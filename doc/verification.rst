@@ -896,14 +896,19 @@ entries on their own, add ``--only TEXT`` to the command that ``make test``
 prints. Such a run replaces the coverage data, and ``make coverage`` refuses
 them until a full ``make test`` has run.
 
-CI runs ``.ci/run``. It starts ``make formal``, ``make lint``, ``make elab``
-and the unit benches' coverage builds (see `Coverage`_) beside ``make test``, because the
-proof and the lint use one core each for most of their time. It then runs
-``make coverage`` on those builds beside ``make mutants``, because the
-longest coverage run would otherwise leave the other cores idle. A step run
-beside another writes its log to ``build/ci/``, and the script prints the
-log and the step's time when the step ends. Every step runs even when an
-earlier one fails, and any failure fails the run.
+CI runs ``.ci/run``. It starts ``make formal`` and ``make lint`` at a
+lower priority beside the other steps, because each uses one core at a time,
+and then runs ``make elab``, ``make test``, ``make coverage`` and
+``make mutants`` one after another. Each of these sizes its parallelism from
+``nproc``. The regression and the mutants start as many runs as there are
+cores and build each unit bench on one core. Only while the top-level
+testbench and the cases are being prepared, and while the two low-priority
+steps run, are more processes started than there are cores. ``make coverage`` takes the top-level data of the regression that has
+just run (see `Coverage`_), and ``make mutants`` finds the unit benches'
+objects of that regression in the compiler cache (see `Mutants`_). A step run
+beside another writes its log to ``build/ci/``, and the script prints the log
+and the step's time when the step ends. Every step runs even when an earlier
+one fails, and any failure fails the run.
 
 Coverage
 --------
@@ -1434,8 +1439,8 @@ and Cholesky rows use the tolerance run, which builds the same bench as the
 exact run. The benches are built through the compiler cache, each baseline
 ahead of the rows of its test, so a mutated copy recompiles only the C++
 files that its line changed. The cache is ``build/ccache``, which the
-regression fills with the same objects, because each bench is built at its
-script's default width in both runs.
+regression fills with the same objects, because both runs build each bench
+on one core.
 
 Proofs
 ~~~~~~

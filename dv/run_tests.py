@@ -167,7 +167,8 @@ class Coverage:
     def prepare(self, name, command):
         """Command and environment of one run, and its data file."""
         data = (self.folder / f"{name}.dat").resolve()
-        environment = dict(os.environ, **{COVERAGE_VARIABLE: str(data)})
+        # Give each run one core, since the runner starts as many runs as there are jobs
+        environment = dict(os.environ, **{COVERAGE_VARIABLE: str(data), "JOBS": "1"})
         words = shlex.split(command)
         # Name the file, because runs side by side would all write coverage.dat in the working folder
         if words and os.path.normpath(words[0]) == self.testbench:

@@ -69,11 +69,11 @@ def child_environment(root):
     if not environment.get("CCACHE_DIR"):
         environment["CCACHE_DIR"] = str(root / "build" / "ccache")
 
-    # Build every bench at its script's own width, as the regression does.
-    # Verilator groups the C++ files by that width, and a group of one build
-    # is not a cached object of the other, so the mutated copies then reuse
-    # the regression's objects and recompile only the files their line changed.
-    environment.pop("JOBS", None)
+    # Build every bench on one core, as the regression's entries do. Verilator
+    # groups the C++ files by that width, and a group of one build is not a
+    # cached object of the other, so the mutated copies then reuse the
+    # regression's objects and recompile only the files their line changed.
+    environment["JOBS"] = "1"
     environment.pop("BUILD", None)
     return environment
 
