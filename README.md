@@ -64,13 +64,15 @@ random and unknown initial state in both simulators). Tests listed in
 build.
 
 CI (`.ci/run`) runs the steps of the test command and the longer checks:
-`make formal` (bounded proofs of the dispatcher, ledger and reorder buffer),
-`make coverage` (line, branch and cover point coverage, at least 90
-percent) and `make mutants` (every row of `dv/mutants/mutants.tsv`). The
-proofs, the lint, the elaboration and the coverage builds run beside
-`make test`, and the coverage runs beside the mutants. CI prints each
-step's log and run time, runs every step even after a failure, and fails
-if any step failed.
+`make formal` (bounded proofs and covers of the dispatcher, ledger and
+reorder buffer), `make coverage` (line, branch and cover point coverage of
+the regression's runs and the unit benches, at least 90 percent) and
+`make mutants` (every row of `dv/mutants/mutants.tsv`). The top-level
+testbench is built once, with coverage, and serves both the regression and
+the coverage. The proofs and the lint run at a lower priority beside the
+other steps, which run one after another with as many jobs as `nproc`
+gives. CI prints each step's log and run time, runs every step even after a
+failure, and fails if any step failed.
 
 These run outside CI: `make formal-induction` (the unbounded proof),
 `make model-selftest` (the model against its floating-point references),
@@ -101,7 +103,7 @@ layout, and `tools/README.rst` lists the tools behind each step.
 | Gram and Cholesky results against the reference model, 217 channels | bit-exact | bit-exact | `make test` (`unit_gram_chol_exact`) |
 | engine against fixed-point exhaustive ML and clipped max-log with no cap | equal | equal | `make test` (`unit_tse_big`) |
 | RTL line and branch coverage over the regression and unit benches | at least 90 % | 97.6 % of lines and 95.7 % of branches before exclusions; 99.5 % and 99.3 % after 74 excluded points, each with its reason; 68 of 68 cover points hit | `make coverage` |
-| proofs of the dispatcher, ledger and reorder buffer (4-entry buffer, 2 engines) | pass | safety, progress and covers pass at depth 16 (`make formal`); safety proved unbounded by k-induction (`make formal-induction`, 876 s) | `make formal`, `make formal-induction` |
+| proofs of the dispatcher, ledger and reorder buffer (4-entry buffer, 2 engines) | pass | safety and progress pass bounded at 16 cycles and every cover is reached within 13 (`make formal`, 390 s on one core); safety proved unbounded by k-induction (`make formal-induction`, 826 s) | `make formal`, `make formal-induction` |
 | one-line RTL faults | every row killed, proved or one of two waivers | 22 killed, 6 proved, 2 waived, 2 removed, none open; the proof method caught 4 of 4 control faults | `make mutants` |
 | whole block at the ASAP7 slow corner, 3.0 ns | no negative slack | 3,750,572 cells (the twelve engines 2,959,464); worst setup slack +11 ps by the layout estimate (dispatcher's ledger); -506 ps by netlist timing (engine), which is pessimistic | `make synth` |
 | unit layouts, WC and BC corners, 3.0 ns, one engine and every other unit at full size | every net routed, no DRC, no negative slack, routed netlist equal to RTL | 11 of 11 units pass every check; worst WC setup slack +27.4 ps (`kur_dispatch`), worst hold slack +13.6 ps (the engine, BC); the MAC array (432,756 cells) +126.5 ps, the engine (290,843 cells) +202.4 ps at WC; figures and the RTL of each layout in `syn/README.rst` | `make pnr` (`make pnr-<unit>`) |
@@ -148,8 +150,17 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   a vector with thousands of nodes holds its slot for tens of thousands of
   cycles, and hand-off stops once the window is full.
 - The unbounded proof of the dispatcher's safety properties
-  (`make formal-induction`, 876 s) is not run in CI, which runs the bounded
+  (`make formal-induction`, 826 s) is not run in CI, which runs the bounded
   proof at depth 16.
+- The progress bounds of the dispatcher proof are checked over 16 cycles
+  only. Within them the hand-off wait never passes 0 and the release wait
+  never passes 1, against bounds of 6 and 5, so a wait that builds up over
+  several wraps of the reorder buffer would go unseen. A copy with both
+  bounds set to 1 fails, so the check is not empty. Proving the bounds by
+  k-induction failed on the harness's flag for a written oldest slot, which
+  is cleared when an older vector in that slot leaves and may then hide a
+  newer vector's write. That reading of the harness was found by reasoning
+  and is not confirmed by a trace.
 - A run of `.ci/run` on a clean clone on this 8-core machine, loaded at
   the same time by a layout and a gate-level simulation, took 49 minutes
   against the aim of about thirty. The bounded proofs (`make formal`,
