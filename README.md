@@ -105,7 +105,7 @@ layout, and `tools/README.rst` lists the tools behind each step.
 | RTL line and branch coverage over the regression and unit benches | at least 90 % | 97.6 % of lines and 95.7 % of branches before exclusions; 99.5 % and 99.3 % after 74 excluded points, each with its reason; 68 of 68 cover points hit | `make coverage` |
 | proofs of the dispatcher, ledger and reorder buffer (4-entry buffer, 2 engines) | pass | safety and progress pass bounded at 16 cycles and every cover is reached within 13 (`make formal`, 390 s on one core); safety proved unbounded by k-induction (`make formal-induction`, 826 s) | `make formal`, `make formal-induction` |
 | one-line RTL faults | every row killed, proved or one of two waivers | 22 killed, 6 proved, 2 waived, 2 removed, none open; the proof method caught 4 of 4 control faults | `make mutants` |
-| CI run time, `.ci/run` on a clean clone with an empty HOME | at most 70 minutes on two cores (`taskset -c 0,1`), about 30 on eight | 8 cores: 1,066 s (test 785, coverage 77, mutants 201, formal 562 beside them) | `.ci/run` |
+| CI run time, `.ci/run` on a clean clone with an empty HOME | at most 70 minutes on two cores (`taskset -c 0,1`), about 30 on eight | two cores: 2,761 s (test 1,593, coverage 168, mutants 997, with formal 1,001 and lint 279 beside them); 8 cores: 1,066 s (test 785, coverage 77, mutants 201, formal 562 beside them) | `.ci/run` |
 | whole block at the ASAP7 slow corner, 3.0 ns | no negative slack | 3,750,572 cells (the twelve engines 2,959,464); worst setup slack +11 ps by the layout estimate (dispatcher's ledger); -506 ps by netlist timing (engine), which is pessimistic | `make synth` |
 | unit layouts, WC and BC corners, 3.0 ns, one engine and every other unit at full size | every net routed, no DRC, no negative slack, routed netlist equal to RTL | 11 of 11 units pass every check; worst WC setup slack +27.4 ps (`kur_dispatch`), worst hold slack +13.6 ps (the engine, BC); the MAC array (432,756 cells) +126.5 ps, the engine (290,843 cells) +202.4 ps at WC; figures and the RTL of each layout in `syn/README.rst` | `make pnr` (`make pnr-<unit>`) |
 | block netlist with two engines, `ul_smoke` from random state | egress bit-exact | 33 of 33 checks, egress bit-exact | `make gate-top GATE_SIZE=reduced` |
