@@ -939,9 +939,8 @@ they alone reach the two clamp arms of ``kur_tse_ctx.sv`` listed below.
 ``make coverage`` does not run the regression. Without
 ``build/tests/coverage/manifest.json`` it stops at once with a message that
 ``make test`` must run first. The unit benches build on one job each, and
-each run starts once no build is waiting, the longest first. In CI the unit
-bench builds run beside ``make test`` with ``COVERAGE_ARGS=--build-only``,
-and ``make coverage`` then reuses them.
+each run starts once no build is waiting, the longest first. In CI
+``make coverage`` runs right after ``make test``.
 
 The run passes when all of these hold, and it ends with
 ``N passed, N failed`` over them:
