@@ -120,6 +120,10 @@ def search(z, ctx, tuple_size, cap):
     # Bits of levels l and above along the current path
     path_bits = [()] * (levels + 1)
 
+    # Cost of each listed index of one dimension
+    def dimension_costs(a, shift, term, indices):
+        return [((a - shift[k]) ** 2 + term[k]) >> 16 for k in indices]
+
     # Nearest index and side of a dimension value
     def nearest(a, level):
         if bounds[level] is None:
@@ -137,17 +141,10 @@ def search(z, ctx, tuple_size, cap):
         a_i, a_q = a
         k0_i, side_i = nearest(a_i, 0)
         k0_q, side_q = nearest(a_q, 0)
-        shift = leaf_shift
-        term = leaf_term
-        d = a_i - shift[k0_i]
-        near_i = (d * d + term[k0_i]) >> 16
-        d = a_q - shift[k0_q]
-        near_q = (d * d + term[k0_q]) >> 16
+        near_i, *far_i = dimension_costs(a_i, leaf_shift, leaf_term, (k0_i,) + leaf_flips[k0_i][side_i])
+        near_q, *far_q = dimension_costs(a_q, leaf_shift, leaf_term, (k0_q,) + leaf_flips[k0_q][side_q])
         leaf_metric = parent + near_i + near_q
-        base_i = parent + near_q
-        base_q = parent + near_i
-        counter_leaf = [base_i + (((a_i - shift[k]) ** 2 + term[k]) >> 16) for k in leaf_flips[k0_i][side_i]]
-        counter_leaf += [base_q + (((a_q - shift[k]) ** 2 + term[k]) >> 16) for k in leaf_flips[k0_q][side_q]]
+        counter_leaf = [parent + c + near_q for c in far_i] + [parent + near_i + c for c in far_q]
         bits = leaf_symbols[k0_i][k0_q] + path_bits[1]
 
         if hyp is None or leaf_metric < best:
@@ -202,10 +199,8 @@ def search(z, ctx, tuple_size, cap):
         order = orders[size]
         state.order_i = order[k0_i][side_i]
         state.order_q = order[k0_q][side_q]
-        shift = shifts[level]
-        term = terms[level]
-        state.cost_i = [(((a_i - shift[k]) ** 2 + term[k]) >> 16) for k in state.order_i]
-        state.cost_q = [(((a_q - shift[k]) ** 2 + term[k]) >> 16) for k in state.order_q]
+        state.cost_i = dimension_costs(a_i, shifts[level], terms[level], state.order_i)
+        state.cost_q = dimension_costs(a_q, shifts[level], terms[level], state.order_q)
         state.stair = [0] * size
         next_child(state, size)
         return state

@@ -49,14 +49,6 @@ def sample_words(samples):
     return (real | (imag << 16)).tolist()
 
 
-def unpack_sample(word):
-    real = word & 0xFFFF
-    imag = (word >> 16) & 0xFFFF
-    real -= (real & 0x8000) << 1
-    imag -= (imag & 0x8000) << 1
-    return complex(real, imag)
-
-
 def beats_per_vector(desc):
     return -(-desc.antennas // INGRESS_LANES) if desc.uplink else 1
 
