@@ -368,24 +368,16 @@ def recipe_reset(builder, definition):
     if mid_job:
         c.egress_any(0, plan.descriptor.vectors * 4)
     c.command("wait", definition.get("reset_after", 300))
-    c.egress_reset_mark()
-    c.command("reset", definition.get("reset_cycles", 4))
+    first_ring_cpl = builder.cpl_base
+    builder.restart(definition.get("reset_cycles", 4), SECOND_DESC_BASE, SECOND_CPL_BASE)
     c.comment("access in the first cycle after reset")
     c.apb_read(reg.ID, 0x4B55524D)
     for register in reg.REGISTERS:
         if register.access in ("RO", "RW", "RW1C") and register.offset not in (reg.ID, reg.VERSION):
             c.apb_read(register.offset, register.reset)
 
-    builder.ingress_reset_mark()
     if not mid_job:
         builder.push_beats(stale_tail)
-    first_ring_cpl = builder.cpl_base
-    builder.model.reset()
-    builder.ring = []
-    builder.ring_base = SECOND_DESC_BASE
-    builder.cpl_base = SECOND_CPL_BASE
-    builder.cpl_slot = 0
-    builder.cursor = 0
     for spec in expand_jobs(builder, definition):
         builder.add_job(spec)
     c.expect_word(first_ring_cpl, 0, (1 << 256) - 1)
@@ -417,17 +409,9 @@ def reset_after_job(builder, definition):
     c.command("stream_start")
     c.apb_poll(reg.CPL_TAIL, len(plans), 0xFFFF, timeout)
     c.command("wait", definition.get("reset_after", 50))
-    c.egress_reset_mark()
-    builder.ingress_reset_mark()
-    c.command("reset", definition.get("reset_cycles", 4))
+    builder.restart(definition.get("reset_cycles", 4), SECOND_DESC_BASE, SECOND_CPL_BASE)
     c.comment("access in the first cycle after reset")
     c.apb_read(reg.JOBS_DONE, 0)
-    builder.model.reset()
-    builder.ring = []
-    builder.ring_base = SECOND_DESC_BASE
-    builder.cpl_base = SECOND_CPL_BASE
-    builder.cpl_slot = 0
-    builder.cursor = 0
     for spec in expand_jobs(builder, definition):
         builder.add_job(spec)
     timeout += run_batch(builder, definition)
@@ -445,7 +429,7 @@ def reset_idle(builder, definition):
     c.apb_write(reg.DESC_TAIL, 3)
     for cycles in definition.get("reset_cycles_list", [1, 4]):
         c.command("wait", 20)
-        c.command("reset", cycles)
+        builder.restart(cycles, mark_streams=False)
         c.comment("write in the first cycle after reset")
         c.apb_write(reg.IRQ_ENABLE, 0x2)
         c.apb_read(reg.IRQ_ENABLE, 0x2)
@@ -455,7 +439,7 @@ def reset_idle(builder, definition):
         c.apb_write(reg.DESC_SIZE, 7)
         c.apb_write(reg.DESC_TAIL, 3)
     c.command("wait", 20)
-    c.command("reset", 2)
+    builder.restart(2, mark_streams=False)
     for spec in expand_jobs(builder, definition):
         builder.add_job(spec)
     timeout = run_batch(builder, definition)
@@ -485,15 +469,7 @@ def recipe_abort_sweep(builder, definition):
     total_timeout = 0
     for number, (offset, gap) in enumerate(points):
         if number:
-            c.egress_reset_mark()
-            builder.ingress_reset_mark()
-            c.command("reset", 4)
-        builder.model.reset()
-        builder.ring = []
-        builder.cursor = 0
-        builder.cpl_slot = 0
-        builder.ring_base = DESC_BASE + 0x100 * number
-        builder.cpl_base = CPL_BASE + 0x40 * number
+            builder.restart(4, DESC_BASE + 0x100 * number, CPL_BASE + 0x40 * number)
         job = dict(spec)
         vectors = job["vectors"]
         if gap:
@@ -534,15 +510,7 @@ def recipe_abort_sweep(builder, definition):
         c.apb_read(reg.STATUS, 0, 0x7)
 
     # An ordinary job after the last point, checked bit-exact
-    c.egress_reset_mark()
-    builder.ingress_reset_mark()
-    c.command("reset", 4)
-    builder.model.reset()
-    builder.ring = []
-    builder.cursor = 0
-    builder.cpl_slot = 0
-    builder.ring_base = DESC_BASE + 0x100 * len(points)
-    builder.cpl_base = CPL_BASE + 0x40 * len(points)
+    builder.restart(4, DESC_BASE + 0x100 * len(points), CPL_BASE + 0x40 * len(points))
     for job in definition.get("jobs_after", []):
         builder.add_job(job)
     timeout = run_batch(builder, definition)
@@ -805,12 +773,6 @@ def recipe_stress(builder, definition):
     total_timeout = 0
     segments = definition["segments"]
     for number, segment in enumerate(segments):
-        if number:
-            builder.ingress_reset_mark()
-            builder.model.reset()
-            builder.ring = []
-            builder.cursor = 0
-            builder.cpl_slot = 0
         builder.ring_base = segment.get("ring_base", DESC_BASE + 0x4000 * number)
         builder.cpl_base = segment.get("cpl_base", CPL_BASE + 0x4000 * number)
         specs = stress_specs(rng, segment)
@@ -858,8 +820,7 @@ def recipe_stress(builder, definition):
             c.apb_read(reg.ACTIVE_SEQ, count - 1)
             builder.finish_checks()
             if number + 1 < len(segments):
-                c.egress_reset_mark()
-                c.command("reset", 3)
+                builder.restart(3)
             continue
 
         # The interrupted job: its first vectors exact, the rest free, no record
@@ -874,7 +835,6 @@ def recipe_stress(builder, definition):
         for data, keep, flag, user in result.egress[: shown * per_vector]:
             c.egress_beat(data, flag, user, keep)
         c.egress_any(0, len(result.egress) - shown * per_vector - 1)
-        c.egress_reset_mark()
         before = sum(len(plan.result.egress) for plan in plans)
         emit_events(builder, plans, holds, before + shown * per_vector)
         c.comment("counters of the jobs before the interrupted one")
@@ -882,7 +842,7 @@ def recipe_stress(builder, definition):
         c.apb_read(reg.JOBS_FAILED, failed)
         c.apb_read(reg.IRQ_STATUS, status, 0x7)
         c.apb_read(reg.ACTIVE_SEQ, len(plans))
-        c.command("reset", 3)
+        builder.restart(3)
         c.comment("access in the first cycle after reset")
         c.apb_read(reg.STATUS, 0)
         c.apb_read(reg.JOBS_DONE, 0)
@@ -955,14 +915,7 @@ def recipe_ring_wrap(builder, definition):
     c.apb_poll(reg.STATUS, 0, 0x7, 1000)
 
     # Phase 2: a two-entry completion ring, emptied one record at a time
-    c.egress_reset_mark()
-    builder.ingress_reset_mark()
-    c.command("reset", 3)
-    builder.model.reset()
-    builder.ring = []
-    builder.cursor = 0
-    builder.ring_base = SECOND_DESC_BASE
-    builder.cpl_base = SECOND_CPL_BASE
+    builder.restart(3, SECOND_DESC_BASE, SECOND_CPL_BASE)
     for spec in expand_jobs(builder, definition):
         builder.add_job(spec)
     plans = list(builder.ring)

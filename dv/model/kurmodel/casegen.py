@@ -369,6 +369,32 @@ class CaseBuilder:
         return traces
 
     # Script
+    def restart(self, cycles, ring_base=None, cpl_base=None, mark_streams=True):
+        """Reset the block and start the model and the rings afresh.
+
+        The reset command is the last script line written here, so the
+        caller's next access falls in the first cycle after the release.
+        Set mark_streams false if no stream_start came since the last reset.
+        The source skips to a mark only at a reset while it runs, so a mark
+        ahead of a stream that never started would hold it for good. Bases
+        left out keep their values.
+        """
+        # Mark the streams and reset the block
+        if mark_streams:
+            self.case.egress_reset_mark()
+            self.ingress_reset_mark()
+        self.case.command("reset", cycles)
+
+        # Clear the model and the builder's ring state
+        self.model.reset()
+        self.ring = []
+        self.cursor = 0
+        self.cpl_slot = 0
+        if ring_base is not None:
+            self.ring_base = ring_base
+        if cpl_base is not None:
+            self.cpl_base = cpl_base
+
     def program_rings(self, desc_size, cpl_size, irq_enable=reg.IRQ_DONE | reg.IRQ_FAILED | reg.IRQ_CPL_WR_ERR):
         c = self.case
         c.comment("ring setup")
