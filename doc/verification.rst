@@ -1067,7 +1067,8 @@ the bus-functional models (see `Cover points`_) count as well.
    * - corner cases
      - ``corner_qpsk_with_256qam``, ``corner_one_layer_tuple_1``,
        ``corner_publish_egress_stalled``, ``corner_uplink_pivot``,
-       ``engine_cap_without_counters``, ``engine_record_held``
+       ``engine_cap_without_counters``, ``engine_record_held``,
+       ``engine_start_waiting``
    * - downlink precoding
      - ``dl_layers_8``, ``dl_rho_zero``, ``dl_rho_nonzero``, ``dl_saturated``
    * - recovery

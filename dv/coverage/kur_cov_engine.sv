@@ -12,7 +12,9 @@ module kur_cov_engine
     input logic abort_i,
     input logic has_leaf_i,
     input logic [MaxBits-1:0] has_counter_i,
-    input logic fifo_ready_i
+    input logic fifo_ready_i,
+    input logic start_pending_i,
+    input logic turn_free_i
 );
 
   // Mask of the bits the job's vectors carry
@@ -46,5 +48,11 @@ module kur_cov_engine
       cut_at_cap && has_leaf_i && ((~has_counter_i & bit_mask) != '0));
   engine_record_held :
   cover property (@(posedge clk_i) disable iff (!rst_ni) end_i && !fifo_ready_i);
+
+  // Count a waiting start once, in its first pending cycle, which is the turn of
+  // the announced path. That path is not free then only when its record was refused.
+  engine_start_waiting :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      $rose(start_pending_i) && !turn_free_i);
 
 endmodule
