@@ -2,6 +2,7 @@
 """Write stimulus and expected records for the engine testbench."""
 
 import argparse
+import math
 import pathlib
 import sys
 
@@ -15,6 +16,7 @@ FRAC = 1 << 16
 R_MAX = (1 << 17) - 1
 Z_MAX = (1 << 23) - 1
 NO_CAP = 65535
+PATHS = 6
 
 
 def q16(value, limit):
@@ -136,6 +138,14 @@ class Writer:
         """Hold the result port not ready for `cycles` cycles from now."""
         self.stim.write(f"S {cycles}\n")
 
+    def hold(self, held, open_cycles):
+        """Hold the result port not ready for `held` of every `held + open_cycles` cycles."""
+        self.stim.write(f"P {held} {open_cycles}\n")
+
+    def expect_waiting(self, minimum):
+        """Require at least `minimum` starts to wait behind a refused record."""
+        self.stim.write(f"M {minimum}\n")
+
     def close(self):
         self.stim.write("E\n")
         self.stim.close()
@@ -187,11 +197,15 @@ class Generator:
         self.invariant_failures = 0
         self.bounded = 0
 
-    def new_context(self, mods, tuple_size):
+    def new_context(self, mods, tuple_size, noise=None, clip=None):
         rho = float(self.rng.choice([0.0, 0.05, 0.3]))
         rows, e_raw, norm = make_context(self.rng, mods, rho)
-        sigma = float(self.rng.choice([0.02, 0.1, 0.3])) * norm
-        clip = int(self.rng.choice([4, 16, 64])) * FRAC
+        if noise is None:
+            noise = float(self.rng.choice([0.02, 0.1, 0.3]))
+        if clip is None:
+            clip = int(self.rng.choice([4, 16, 64]))
+        sigma = noise * norm
+        clip *= FRAC
         ctx = tm.Context(mods, rows, e_raw, clip)
         self.writer.job(len(mods), tuple_size)
         self.writer.context(self.ctx_slot, ctx, e_raw)
@@ -271,6 +285,33 @@ class Generator:
         self.next_context_slot()
         print(f"stall case {index}: mods {mods} T {tuple_size} stall {stall} done", flush=True)
 
+    def wait_case(self, index, mods, tuple_size, held, open_cycles, count, minimum):
+        """Small caps behind a result port held for long stretches, so that starts wait."""
+        # A period that shares a factor with the path count always releases the port at the
+        # same turns, and can then starve one path's record for as long as vectors arrive
+        if math.gcd(held + open_cycles, PATHS) != 1:
+            raise ValueError(f"wait case {index}: hold period {held + open_cycles} shares a "
+                             f"factor with {PATHS} paths")
+        # Use strong noise and a wide clip, because only a path that ends at its cap
+        # is announced before it ends
+        ctx, sigma = self.new_context(mods, tuple_size, noise=0.3, clip=64)
+        layers = len(mods)
+        self.writer.expect_waiting(minimum)
+        self.writer.hold(held, open_cycles)
+        for v in range(count):
+            cap = layers + int(self.rng.integers(0, 2))
+            # Draw again any vector whose search ends before its cap
+            for _ in range(100):
+                z = make_vector(self.rng, ctx, sigma)
+                if run_search(ctx, tuple_size, cap, z)[0].nodes == cap:
+                    break
+            else:
+                raise RuntimeError(f"wait case {index}: no vector reaches cap {cap}")
+            self.vector(ctx, z, tuple_size, cap, f"wait case {index} vector {v}")
+        self.next_context_slot()
+        print(f"wait case {index}: mods {mods} T {tuple_size} held {held} open {open_cycles} done",
+              flush=True)
+
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
@@ -325,6 +366,10 @@ def main():
     ]
     for index, (mods, tuple_size, delay, stall) in enumerate(abort_cases):
         gen.abort_case(index, mods, tuple_size, delay, stall)
+
+    # Starts waiting behind refused records, with records of one and of two beats
+    gen.wait_case(0, [1] * 4, 16, 35, 2, 200, 20)
+    gen.wait_case(1, [2] * 4, 8, 34, 3, 240, 12)
 
     writer.close()
     print(f"{writer.records} records written, {gen.bounded} uncapped searches bounded at "

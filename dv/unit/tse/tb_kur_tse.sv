@@ -80,6 +80,9 @@ module tb_kur_tse;
   int unsigned backpressure;
   int unsigned bcast_gap;
   int unsigned stall_until;
+  int unsigned hold_from;
+  int unsigned hold_cycles;
+  int unsigned hold_period;
   int unsigned seed;
   int unsigned aborted_records;
   int unsigned aborted_without_leaf;
@@ -96,9 +99,25 @@ module tb_kur_tse;
     if (rst_n && dut.u_step.s0_ending && !dut.u_step.s0_end) waiting_ends <= waiting_ends + 1;
   end
 
+  // Count starts whose announced path was not free in their first pending cycle
+  logic pending_before;
+  int unsigned waiting_starts;
+
+  always @(posedge clk) begin
+    pending_before <= dut.u_step.start_pending_q;
+    if (rst_n && dut.u_step.start_pending_q && !pending_before && !dut.u_step.s0_free) begin
+      waiting_starts <= waiting_starts + 1;
+    end
+  end
+
   // Random result backpressure, and whole stalls on request
+  logic held;
+
+  assign held = (hold_period != 0) && ((cycle - hold_from) % hold_period < hold_cycles);
+
+  // Draw the random number last, so that a run without held stretches draws as before
   always_ff @(posedge clk) begin
-    res_ready <= (cycle >= stall_until) && ($urandom_range(99) >= backpressure);
+    res_ready <= (cycle >= stall_until) && !held && ($urandom_range(99) >= backpressure);
   end
 
   // Collect and check result records
@@ -247,6 +266,8 @@ module tb_kur_tse;
     int unsigned abort_left;
     int unsigned abort_delay;
     logic abort_armed;
+    int unsigned wait_minimum;
+    int unsigned wait_from;
     if (!$value$plusargs("cases=%s", path)) path = "build/tse/cases";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("backpressure=%d", backpressure)) backpressure = 30;
@@ -254,6 +275,12 @@ module tb_kur_tse;
     // four the engine's hand-off assertion must fire
     if (!$value$plusargs("bcast_gap=%d", bcast_gap)) bcast_gap = 4;
     stall_until = 0;
+    hold_from = 0;
+    hold_cycles = 0;
+    hold_period = 0;
+    wait_minimum = 0;
+    wait_from = 0;
+    waiting_starts = 0;
     refused_cycles = 0;
     waiting_ends = 0;
     aborted_records = 0;
@@ -342,6 +369,16 @@ module tb_kur_tse;
           void'($fscanf(fd_stim, "%d", stall));
           stall_until = cycle + stall;
         end
+        "P": begin
+          int unsigned open;
+          void'($fscanf(fd_stim, "%d %d", hold_cycles, open));
+          hold_from = cycle;
+          hold_period = hold_cycles + open;
+        end
+        "M": begin
+          void'($fscanf(fd_stim, "%d", wait_minimum));
+          wait_from = waiting_starts;
+        end
         "V": begin
           int unsigned seq;
           int unsigned slot;
@@ -383,6 +420,20 @@ module tb_kur_tse;
         end
         "W": begin
           wait_idle();
+          hold_period = 0;
+          // Check that a case aimed at waiting starts still produces them
+          if (wait_minimum != 0) begin
+            if (waiting_starts - wait_from >= wait_minimum) begin
+              passed++;
+              $display("[%0d] %0d starts waited behind a refused record, at least %0d required",
+                       cycle, waiting_starts - wait_from, wait_minimum);
+            end else begin
+              failed++;
+              $display("[%0d] FAIL %0d starts waited behind a refused record, at least %0d required",
+                       cycle, waiting_starts - wait_from, wait_minimum);
+            end
+            wait_minimum = 0;
+          end
           $display("[%0d] %0d vectors handed off, %0d passed, %0d failed so far", cycle, vectors,
                    passed, failed);
         end
@@ -399,6 +450,7 @@ module tb_kur_tse;
              aborted_without_leaf);
     $display("cover: %0d cycles with a record refused by the full FIFO, %0d ends held back",
              refused_cycles, waiting_ends);
+    $display("cover: %0d of %0d starts waited in the hand-off register", waiting_starts, vectors);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
