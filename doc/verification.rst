@@ -387,6 +387,13 @@ contain and where each item is checked.
      - T = 16 with no cap, 10,000 vectors at each of five points (see
        `Accuracy runs`_)
      - ``dv/model/accuracy.py``
+   * - waiting start (``unit_tse``)
+     - four-layer vectors that all end at caps of 4 or 5, with the engine's
+       result port held for 35 of every 37 cycles (one-beat records) or 34
+       of every 37 (two-beat records), so that a start waits in the
+       hand-off register while its announced path's record is refused
+     - every record bit-exact against the engine model, at least 20 and 12
+       waiting starts
    * - stress (``stress_*``)
      - long random mixes of both directions with every fault kind at a
        random position, resets in traffic followed by more jobs, egress
@@ -1067,8 +1074,9 @@ the bus-functional models (see `Cover points`_) count as well.
    * - corner cases
      - ``corner_qpsk_with_256qam``, ``corner_one_layer_tuple_1``,
        ``corner_publish_egress_stalled``, ``corner_uplink_pivot``,
-       ``engine_cap_without_counters``, ``engine_record_held``,
-       ``engine_start_waiting``
+       ``engine_cap_without_counters``, ``engine_record_held``
+   * - waiting start
+     - ``engine_start_waiting``
    * - downlink precoding
      - ``dl_layers_8``, ``dl_rho_zero``, ``dl_rho_nonzero``, ``dl_saturated``
    * - recovery
@@ -1083,6 +1091,13 @@ the bus-functional models (see `Cover points`_) count as well.
      - ``apb_read_refused``, ``apb_write_refused``, ``w1c_meets_set``
    * - AXI traffic
      - ``axi_read_error``, ``axi_write_error``, ``dma_reads_full``
+
+A cover point counts once in every cycle its condition holds, summed over
+the instances. To read one count from a run's database, add up its lines:
+
+.. code-block:: sh
+
+   grep -a engine_start_waiting build/tests/coverage/<run>.dat | awk '{n += $NF} END {print n + 0}'
 
 Identical channel columns, the rate runs and random initial state have no
 cover point. The first is a property of the channel data and is checked by
