@@ -73,6 +73,15 @@ module kur_mac_output
   } round_t;
 
   typedef struct packed {
+    logic downlink;
+    logic first;
+    logic last;
+    logic [Lanes-1:0] keep;
+    logic [CtxW-1:0] ctx;
+    logic [VecIdxW-1:0] seq;
+  } sideband_t;
+
+  typedef struct packed {
     out_beat_t beat;
     logic [CtxW-1:0] ctx;
     logic [SatCountW-1:0] saturated;
@@ -133,8 +142,17 @@ module kur_mac_output
   logic bfifo_ready;
   logic dfifo_ready;
   acc_t [MaxLayers-1:0] in_acc;
+  sideband_t in_sideband;
 
   assign in_acc = in_acc_i;
+  assign in_sideband = '{
+          downlink: in_downlink_i,
+          first: in_first_i,
+          last: in_last_i,
+          keep: in_keep_i,
+          ctx: in_ctx_i,
+          seq: in_seq_i
+      };
 
   // The array advances only while both output queues have room, so the stall
   // comes from registers
@@ -146,12 +164,7 @@ module kur_mac_output
   // ---------------------------------------------------------------------------
 
   logic s6_valid;
-  logic s6_dl;
-  logic s6_first;
-  logic s6_last;
-  logic [Lanes-1:0] s6_keep;
-  logic [CtxW-1:0] s6_ctx;
-  logic [VecIdxW-1:0] s6_seq;
+  sideband_t s6_sideband;
   acc_t [MaxLayers-1:0] s6_acc;
   logic [MaxLayers-1:0][DScaleW-1:0] s6_scale;
   logic [ShamtW-1:0] s6_shamt;
@@ -174,12 +187,7 @@ module kur_mac_output
       amount = (ShamtW + 1)'($signed(exp_i[in_ctx_i])) * 2 + (ShamtW + 1)'(ShiftPadW - 1) -
           (in_downlink_i ? (ShamtW + 1)'(4) : '0);
       s6_shamt <= (amount < 0) ? '0 : amount[ShamtW-1:0];
-      s6_dl    <= in_downlink_i;
-      s6_first <= in_first_i;
-      s6_last  <= in_last_i;
-      s6_keep  <= in_keep_i;
-      s6_ctx   <= in_ctx_i;
-      s6_seq   <= in_seq_i;
+      s6_sideband <= in_sideband;
       for (int level = 0; level < MaxLayers; level++) begin
         if (in_downlink_i) begin
           s6_acc[level]   <= in_acc[level];
@@ -200,12 +208,7 @@ module kur_mac_output
   // ---------------------------------------------------------------------------
 
   logic s7_valid;
-  logic s7_dl;
-  logic s7_first;
-  logic s7_last;
-  logic [Lanes-1:0] s7_keep;
-  logic [CtxW-1:0] s7_ctx;
-  logic [VecIdxW-1:0] s7_seq;
+  sideband_t s7_sideband;
   partial_t [MaxLayers-1:0] s7_partial;
   logic [ShamtW-1:0] s7_shamt;
 
@@ -223,12 +226,7 @@ module kur_mac_output
   // is about the size of a 16 by 16 multiply
   always_ff @(posedge clk_i) begin
     if (en && s6_valid) begin
-      s7_dl    <= s6_dl;
-      s7_first <= s6_first;
-      s7_last  <= s6_last;
-      s7_keep  <= s6_keep;
-      s7_ctx   <= s6_ctx;
-      s7_seq   <= s6_seq;
+      s7_sideband <= s6_sideband;
       s7_shamt <= s6_shamt;
       for (int level = 0; level < MaxLayers; level++) begin
         automatic logic signed [DScaleW:0] scale = {1'b0, s6_scale[level]};
@@ -246,12 +244,7 @@ module kur_mac_output
   // ---------------------------------------------------------------------------
 
   logic s8_valid;
-  logic s8_dl;
-  logic s8_first;
-  logic s8_last;
-  logic [Lanes-1:0] s8_keep;
-  logic [CtxW-1:0] s8_ctx;
-  logic [VecIdxW-1:0] s8_seq;
+  sideband_t s8_sideband;
   scaled_t [MaxLayers-1:0] s8_scaled;
   logic [ShamtW-1:0] s8_shamt;
 
@@ -267,12 +260,7 @@ module kur_mac_output
 
   always_ff @(posedge clk_i) begin
     if (en && s7_valid) begin
-      s8_dl    <= s7_dl;
-      s8_first <= s7_first;
-      s8_last  <= s7_last;
-      s8_keep  <= s7_keep;
-      s8_ctx   <= s7_ctx;
-      s8_seq   <= s7_seq;
+      s8_sideband <= s7_sideband;
       s8_shamt <= s7_shamt;
       for (int level = 0; level < MaxLayers; level++) begin
         automatic partial_t partial = s7_partial[level];
@@ -287,12 +275,7 @@ module kur_mac_output
   // ---------------------------------------------------------------------------
 
   logic s9_valid;
-  logic s9_dl;
-  logic s9_first;
-  logic s9_last;
-  logic [Lanes-1:0] s9_keep;
-  logic [CtxW-1:0] s9_ctx;
-  logic [VecIdxW-1:0] s9_seq;
+  sideband_t s9_sideband;
   round_t [MaxLayers-1:0] s9_half;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -309,12 +292,7 @@ module kur_mac_output
   // the saturated result
   always_ff @(posedge clk_i) begin
     if (en && s8_valid) begin
-      s9_dl    <= s8_dl;
-      s9_first <= s8_first;
-      s9_last  <= s8_last;
-      s9_keep  <= s8_keep;
-      s9_ctx   <= s8_ctx;
-      s9_seq   <= s8_seq;
+      s9_sideband <= s8_sideband;
       for (int level = 0; level < MaxLayers; level++) begin
         automatic logic signed [ShiftW-1:0] wide_re = {s8_scaled[level].re, ShiftPadW'(0)};
         automatic logic signed [ShiftW-1:0] wide_im = {s8_scaled[level].im, ShiftPadW'(0)};
@@ -345,13 +323,13 @@ module kur_mac_output
     for (int lane = 0; lane < Lanes; lane++) begin
       x_re[lane] = round_sat_x(s9_half[lane].re);
       x_im[lane] = round_sat_x(s9_half[lane].im);
-      if (s9_keep[lane] && (x_re[lane][SampleW] || x_im[lane][SampleW])) begin
+      if (s9_sideband.keep[lane] && (x_re[lane][SampleW] || x_im[lane][SampleW])) begin
         beat_saturated = beat_saturated + 1'b1;
       end
     end
   end
 
-  assign vector_saturated = (s9_first ? '0 : sat_running_q) + beat_saturated;
+  assign vector_saturated = (s9_sideband.first ? '0 : sat_running_q) + beat_saturated;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -363,9 +341,9 @@ module kur_mac_output
       s10_dl_valid  <= 1'b0;
       sat_running_q <= '0;
     end else if (en) begin
-      s10_ul_valid <= s9_valid && !s9_dl;
-      s10_dl_valid <= s9_valid && s9_dl;
-      if (s9_valid && s9_dl) begin
+      s10_ul_valid <= s9_valid && !s9_sideband.downlink;
+      s10_dl_valid <= s9_valid && s9_sideband.downlink;
+      if (s9_valid && s9_sideband.downlink) begin
         sat_running_q <= vector_saturated;
       end
     end
@@ -373,19 +351,19 @@ module kur_mac_output
 
   always_ff @(posedge clk_i) begin
     if (en && s9_valid) begin
-      s10_bvec.seq <= s9_seq;
-      s10_bvec.ctx <= s9_ctx;
+      s10_bvec.seq <= s9_sideband.seq;
+      s10_bvec.ctx <= s9_sideband.ctx;
       for (int level = 0; level < MaxLayers; level++) begin
         s10_bvec.b[level].re <= round_sat_b(s9_half[level].re);
         s10_bvec.b[level].im <= round_sat_b(s9_half[level].im);
       end
-      s10_dl.ctx <= s9_ctx;
+      s10_dl.ctx <= s9_sideband.ctx;
       s10_dl.saturated <= vector_saturated;
-      s10_dl.beat.last <= s9_last;
+      s10_dl.beat.last <= s9_sideband.last;
       for (int lane = 0; lane < Lanes; lane++) begin
-        s10_dl.beat.keep[4*lane+:4] <= {4{s9_keep[lane]}};
+        s10_dl.beat.keep[4*lane+:4] <= {4{s9_sideband.keep[lane]}};
         s10_dl.beat.data[ComplexW*lane+:ComplexW] <=
-            s9_keep[lane] ? {x_im[lane][SampleW-1:0], x_re[lane][SampleW-1:0]} : '0;
+            s9_sideband.keep[lane] ? {x_im[lane][SampleW-1:0], x_re[lane][SampleW-1:0]} : '0;
       end
     end
   end
@@ -468,7 +446,7 @@ module kur_mac_output
   else $error("kur_mac_output: output beat changed while stalled");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   s9_valid && s9_dl && s9_first |-> s9_keep[0])
+                   s9_valid && s9_sideband.downlink && s9_sideband.first |-> s9_sideband.keep[0])
   else $error("kur_mac_output: downlink beat without antennas");
 `endif
 
