@@ -58,15 +58,9 @@ module kur_gram_chol
   // the next pivot select reads it, so a step cannot be shorter than 11 cycles
   localparam int unsigned StepCycles = 11;
   localparam int unsigned StepW = $clog2(StepCycles);
-  localparam int unsigned RootW = 21;
-  localparam int unsigned InvW = InvRW;
-  localparam int unsigned RowProdW = WorkW + InvW + 1;
-  localparam int unsigned ThresholdW = 21;
   localparam int unsigned DrainCycles = 3;
 
   typedef logic signed [RW-1:0] r_t;
-  typedef logic signed [RowProdW-1:0] row_prod_t;
-  typedef logic [WeightW+InvW-1:0] weight_prod_t;
 
   state_e state_q;
   logic [CtxW-1:0] ctx_q;
@@ -234,19 +228,19 @@ module kur_gram_chol
   logic [PhaseW-1:0] issue_phase;
   logic issue_gram;
   r_cplx_t [Layers-1:0] issue_vec;
-  r_cplx_t [Layers-1:0] vec_q;
-  r_cplx_t [Layers-1:0] inv_row_q;
+  r_cplx_t [Layers-1:0] step_vec;
+  r_cplx_t [Layers-1:0] step_inv_row;
   logic square_valid;
   logic square_inv;
   logic [EntryW-1:0] read_index;
   acc_cplx_t read_entry;
   work_t [Layers-1:0] diag;
-  logic [LayerW-1:0] pivot_q;
+  logic [LayerW-1:0] pivot;
   work_cplx_t [Layers-1:0] srow;
   work_cplx_t [Layers-1:0] trow;
   logic [Layers-1:0][InvDiagW-1:0] inv_diag;
-  logic step_issue_q;
-  logic [PhaseW-1:0] step_phase_q;
+  logic step_issue;
+  logic [PhaseW-1:0] step_phase;
   logic fact2_q;
 
   kur_chol_array u_array (
@@ -261,22 +255,22 @@ module kur_gram_chol
       .issue_phase_i(issue_phase),
       .issue_gram_i(issue_gram),
       .vec_i(issue_vec),
-      .inv_i(inv_row_q),
+      .inv_i(step_inv_row),
       .square_valid_i(square_valid),
       .square_inv_i(square_inv),
       .read_index_i(read_index),
       .read_o(read_entry),
       .diag_o(diag),
-      .row_layer_i(pivot_q),
+      .row_layer_i(pivot),
       .srow_o(srow),
       .trow_o(trow),
       .inv_diag_o(inv_diag)
   );
 
-  assign issue_valid = gram_issue || step_issue_q;
-  assign issue_phase = gram_issue ? gram_phase_q : step_phase_q;
+  assign issue_valid = gram_issue || step_issue;
+  assign issue_phase = gram_issue ? gram_phase_q : step_phase;
   assign issue_gram  = gram_issue;
-  assign issue_vec   = gram_issue ? row_operands : vec_q;
+  assign issue_vec   = gram_issue ? row_operands : step_vec;
 
   // ---------------------------------------------------------------------------
   // Normalization
@@ -322,11 +316,15 @@ module kur_gram_chol
   logic [LayerW-1:0] level_q;
   logic [Layers-1:0] remaining_q;
   logic [LayerW-1:0] hold_q;
-  logic [ThresholdW-1:0] threshold;
   logic [Layers-1:0] candidate;
+  logic pivot_fail;
+  r_t diag_r;
+  logic [InvRW-1:0] inv_r;
+  logic [WeightW-1:0] pivot_weight;
+  r_t corr;
+  logic [Layers-1:0] pivot_onehot;
 
-  assign threshold = ThresholdW'((job_i.pivot_threshold == '0) ? 16'd1 : job_i.pivot_threshold) << 4;
-
+  // Keep the held layer back until the last level
   always_comb begin
     for (int unsigned layer = 0; layer < Layers; layer++) begin
       candidate[layer] = remaining_q[layer]
@@ -334,201 +332,64 @@ module kur_gram_chol
     end
   end
 
-  // Select the smallest pivot, lowest layer on a tie
-  typedef struct packed {
-    logic valid;
-    work_t value;
-    logic [LayerW-1:0] layer;
-  } pick_t;
-
-  function automatic pick_t pick_min(pick_t first, pick_t second);
-    if (!second.valid) return first;
-    if (!first.valid) return second;
-    if ($signed(second.value) < $signed(first.value)) return second;
-    return first;
-  endfunction
-
-  pick_t [3:0] pick_q;
-  pick_t pivot_pick_q;
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned pair = 0; pair < 4; pair++) begin
-      pick_q[pair] <= pick_min(
-          '{valid: candidate[2*pair], value: diag[2*pair], layer: LayerW'(2 * pair)},
-          '{valid: candidate[2*pair+1], value: diag[2*pair+1], layer: LayerW'(2 * pair + 1)}
-      );
-    end
-    pivot_pick_q <= pick_min(pick_min(pick_q[0], pick_q[1]), pick_min(pick_q[2], pick_q[3]));
-  end
-
-  // Normalize the pivot for the square root
-  logic [4:0] pivot_lead;
-  logic [3:0] root_shift_q;
-  logic [21:0] root_mant_q;
-  logic [RootW-1:0] root;
-  logic [InvW-1:0] inv_q;
-
-  always_comb begin
-    pivot_lead = '0;
-    for (int unsigned bit_index = 0; bit_index < 22; bit_index++) begin
-      if (pivot_pick_q.value[bit_index]) pivot_lead = 5'(bit_index);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (cycle_q == StepW'(2)) begin
-      root_shift_q <= 4'((5'd21 - pivot_lead) >> 1);
-      root_mant_q  <= 22'(pivot_pick_q.value) << (2 * ((5'd21 - pivot_lead) >> 1));
-      pivot_q      <= pivot_pick_q.layer;
-    end
-  end
-
-  kur_rsqrt u_rsqrt (
+  kur_chol_step #(
+      .StepW(StepW)
+  ) u_step (
       .clk_i(clk_i),
-      .mant_i(root_mant_q),
-      .result_o(root)
+      .rst_ni(rst_ni),
+      .job_i(job_i),
+      .step_i(state_q == StStep),
+      .cycle_i(cycle_q),
+      .second_i(fact2_q),
+      .candidate_i(candidate),
+      .remaining_i(remaining_q),
+      .diag_i(diag),
+      .srow_i(srow),
+      .trow_i(trow),
+      .weight_i(weight),
+      .pivot_fail_o(pivot_fail),
+      .pivot_o(pivot),
+      .issue_o(step_issue),
+      .phase_o(step_phase),
+      .vec_o(step_vec),
+      .inv_row_o(step_inv_row),
+      .square_valid_o(square_valid),
+      .square_inv_o(square_inv),
+      .diag_r_o(diag_r),
+      .inv_r_o(inv_r),
+      .weight_o(pivot_weight),
+      .corr_o(corr)
   );
 
-  // Scale back, fetch the pivot row
-  work_cplx_t [Layers-1:0] srow_q;
-  work_cplx_t [Layers-1:0] trow_q;
-  logic [WeightW-1:0] weight_pivot_q;
-  logic [31:0] inv_wide;
-
-  assign inv_wide = ((32'(root) << root_shift_q) + 32'd8) >> 4;
-
-  always_ff @(posedge clk_i) begin
-    if (cycle_q == StepW'(6)) begin
-      inv_q <= (inv_wide > 32'((1 << InvW) - 1)) ? '1 : InvW'(inv_wide);
-      srow_q <= srow;
-      trow_q <= trow;
-      weight_pivot_q <= weight[pivot_q];
-    end
-  end
-
-  // Multiply the row by the reciprocal
-  row_prod_t [Layers-1:0][1:0] srow_prod_q;
-  row_prod_t [Layers-1:0][1:0] trow_prod_q;
-  weight_prod_t weight_prod_q;
-
-  always_ff @(posedge clk_i) begin
-    if (cycle_q == StepW'(7)) begin
-      for (int unsigned layer = 0; layer < Layers; layer++) begin
-        srow_prod_q[layer][1] <= row_prod_t'(srow_q[layer].re) * row_prod_t'({1'b0, inv_q});
-        srow_prod_q[layer][0] <= row_prod_t'(srow_q[layer].im) * row_prod_t'({1'b0, inv_q});
-        trow_prod_q[layer][1] <= row_prod_t'(trow_q[layer].re) * row_prod_t'({1'b0, inv_q});
-        trow_prod_q[layer][0] <= row_prod_t'(trow_q[layer].im) * row_prod_t'({1'b0, inv_q});
-      end
-    end
-  end
-
-  function automatic r_t round_row(row_prod_t value, int unsigned shift);
-    row_prod_t rounded;
-    rounded = (value + (row_prod_t'(1) <<< (shift - 1))) >>> shift;
-    if (rounded > row_prod_t'((1 << (RW - 1)) - 1)) return r_t'((1 << (RW - 1)) - 1);
-    if (rounded < -row_prod_t'(1 << (RW - 1))) return r_t'(-(1 << (RW - 1)));
-    return r_t'(rounded);
-  endfunction
-
-  // Round w / r_ll to Q2.16, the format of e_ll
-  function automatic r_t round_weight(weight_prod_t value);
-    weight_prod_t rounded;
-    rounded = (value + (weight_prod_t'(1) << (WeightF - 1))) >> WeightF;
-    if (rounded > weight_prod_t'((1 << (RW - 1)) - 1)) return r_t'((1 << (RW - 1)) - 1);
-    return r_t'(rounded);
-  endfunction
+  assign pivot_onehot = Layers'(1) << pivot;
 
   // R store, one row per level with columns by layer
   r_cplx_t [Layers-1:0][Layers-1:0] rrow_q;
   r_t [Layers-1:0] rdiag_q;
-  logic [Layers-1:0][InvW-1:0] rinv_q;
+  logic [Layers-1:0][InvRW-1:0] rinv_q;
   r_t [Layers-1:0] rcorr_q;
   logic [Layers-1:0][WeightW-1:0] rweight_q;
   logic [Layers-1:0][LayerW-1:0] perm_q;
-  r_t diag_r_q;
-  r_t weight_inv_q;
-  logic [InvW-1:0] inv_level_q;
 
-  logic [Layers-1:0] pivot_onehot;
-  assign pivot_onehot = Layers'(1) << pivot_q;
-
-  // Scale the weight by its own copy of the reciprocal, a cycle behind the
-  // rows. Sharing inv_q loads it further and makes the row multipliers the
-  // critical path.
-  always_ff @(posedge clk_i) begin
-    if (cycle_q == StepW'(7)) begin
-      inv_level_q <= inv_q;
-    end
-    if (cycle_q == StepW'(8)) begin
-      weight_prod_q <= weight_prod_t'(weight_pivot_q) * weight_prod_t'(inv_level_q);
-    end
-    if (cycle_q == StepW'(9)) begin
-      weight_inv_q <= round_weight(weight_prod_q);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == StStep && cycle_q == StepW'(8)) begin
-      for (int unsigned layer = 0; layer < Layers; layer++) begin
-        if (remaining_q[layer] && !pivot_onehot[layer]) begin
-          vec_q[layer].re <= round_row(srow_prod_q[layer][1], 20);
-          vec_q[layer].im <= round_row(srow_prod_q[layer][0], 20);
-        end else begin
-          vec_q[layer] <= '0;
-        end
-        inv_row_q[layer].re <= round_row(trow_prod_q[layer][1], 20);
-        inv_row_q[layer].im <= round_row(trow_prod_q[layer][0], 20);
-      end
-      diag_r_q <= round_row(srow_prod_q[pivot_q][1], 20);
-    end
-  end
-
+  // Store the level's row and results once they are rounded
   always_ff @(posedge clk_i) begin
     if (state_q == StStep && cycle_q == StepW'(9)) begin
       for (int unsigned layer = 0; layer < Layers; layer++) begin
-        rrow_q[level_q][layer] <= vec_q[layer];
+        rrow_q[level_q][layer] <= step_vec[layer];
       end
-      rdiag_q[level_q] <= diag_r_q;
-      rinv_q[level_q] <= inv_level_q;
-      rweight_q[level_q] <= weight_pivot_q;
-      perm_q[level_q] <= pivot_q;
+      rdiag_q[level_q] <= diag_r;
+      rinv_q[level_q] <= inv_r;
+      rweight_q[level_q] <= pivot_weight;
+      perm_q[level_q] <= pivot;
     end
   end
 
-  // Form e_ll in the last cycle of the step, after the weight product
+  // Store e_ll in the last cycle of the step, after the weight product
   always_ff @(posedge clk_i) begin
     if (state_q == StStep && cycle_q == StepW'(StepCycles - 1)) begin
-      rcorr_q[level_q] <= sat_r(RW'(diag_r_q) - RW'(weight_inv_q), diag_r_q, weight_inv_q);
+      rcorr_q[level_q] <= corr;
     end
   end
-
-  function automatic r_t sat_r(r_t difference, r_t first, r_t second);
-    if (first[RW-1] == 1'b0 && second[RW-1] == 1'b1 && difference[RW-1] == 1'b1) begin
-      return r_t'((1 << (RW - 1)) - 1);
-    end
-    if (first[RW-1] == 1'b1 && second[RW-1] == 1'b0 && difference[RW-1] == 1'b0) begin
-      return r_t'(-(1 << (RW - 1)));
-    end
-    return difference;
-  endfunction
-
-  // Issue the update phases after the row is ready
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      step_issue_q <= 1'b0;
-      step_phase_q <= '0;
-    end else if (state_q == StStep && cycle_q == StepW'(8)) begin
-      step_issue_q <= 1'b1;
-      step_phase_q <= '0;
-    end else if (step_issue_q) begin
-      step_issue_q <= (step_phase_q != PhaseW'(Phases - 1));
-      step_phase_q <= step_phase_q + 1'b1;
-    end
-  end
-
-  // Square the row with phase zero and the inverse row one cycle later
-  assign square_valid = step_issue_q && ((step_phase_q == '0) || ((step_phase_q == PhaseW'(1)) && !fact2_q));
-  assign square_inv = step_issue_q && (step_phase_q == PhaseW'(1));
 
   // Choose the root from the diagonal of the inverse
   typedef struct packed {
@@ -572,14 +433,8 @@ module kur_gram_chol
   // ---------------------------------------------------------------------------
 
   logic [LayerW-1:0] publish_level_q;
-  logic pivot_fail;
   logic [Layers-1:0] all_layers;
 
-  assign pivot_fail = (state_q == StStep) && (cycle_q == StepW'(2)) && ($signed(
-      pivot_pick_q.value
-  ) < $signed(
-      {3'b0, threshold}
-  ));
   assign all_layers = Layers'((1 << layers) - 1);
   assign array_clear = (state_q == StIdle) && start_valid_i && start_ready_o;
   assign array_inv_init = (state_q == StEntries) && norm_last;
@@ -775,10 +630,6 @@ module kur_gram_chol
       h_rd_o
   ))
   else $error("kur_gram_chol: read request dropped or changed while stalled");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   state_q == StStep && cycle_q == StepW'(2) |-> pivot_pick_q.valid)
-  else $error("kur_gram_chol: no pivot candidate left");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_start_i |-> state_q == StIdle)
   else $error("kur_gram_chol: job start while a channel is in flight");

@@ -7,4 +7,5 @@ rtl/kur_float_norm.sv
 rtl/kur_chol_const.sv
 rtl/kur_chol_array.sv
 rtl/kur_gram_norm.sv
+rtl/kur_chol_step.sv
 rtl/kur_gram_chol.sv
