@@ -1159,7 +1159,7 @@ run reaches:
        design's timing.
      - a Cholesky unit bench case that moves the stop below the channel in
        each phase
-   * - ``kur_gram_chol.sv``, saturated ``1/r_ii``
+   * - ``kur_chol_step.sv``, saturated ``1/r_ii``
      - No pivot small enough to saturate the reciprocal passes the
        threshold in any run.
      - a Cholesky unit bench case with a pivot just above the threshold
