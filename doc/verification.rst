@@ -350,6 +350,14 @@ contain and where each item is checked.
        counter-hypotheses, 256-QAM with QPSK, context switch under egress
        stall, one layer with T=1
      - egress beats
+   * - full result FIFO (``corner_result_fifo_full``)
+     - 256-QAM at 8 and 4 layers with caps of N and every vector at its
+       cap, then 8 layers with caps of 48 to 64 and T of 1 or 2, which keep
+       the engines busy and mix searches that complete early with searches
+       cut at the cap, so that records wait for a full result FIFO and a
+       start can wait in an engine's hand-off register
+     - egress beats, ``NODES``, cover points ``engine_record_held`` and
+       ``engine_start_waiting``
    * - downlink precoding
      - 8 layers, rho zero and non-zero, saturation
      - egress beats, completion ``saturated``
