@@ -32,6 +32,7 @@ module kur_tb;
   int unsigned resets = 0;
   int unsigned irq_edges = 0;
   logic irq_before;
+  longint unsigned case_seed = 1;
 
   // -------------------------------------------------------------------------
   // Clock, cycle count and watchdog
@@ -108,6 +109,107 @@ module kur_tb;
       .release_i(dut.u_dispatch.u_rob.release_o),
       .release_slot_i(dut.u_dispatch.u_rob.release_slot_o)
   );
+`endif
+
+  // -------------------------------------------------------------------------
+  // Result path stalls
+  // -------------------------------------------------------------------------
+
+  int unsigned result_stall_percent = 0;
+  int unsigned result_stall_hold = 0;
+  int unsigned result_stall_period = 0;
+  int unsigned result_stall_phase = 0;
+  longint unsigned result_stall_left = 0;
+  longint unsigned result_stall_length = 0;
+  longint unsigned result_stall_random;
+  bit result_path_closed = 0;
+  longint unsigned result_closed_cycles = 0;
+  longint unsigned result_closed_waiting = 0;
+  longint unsigned stall_closed_cycles = 0;
+
+`ifdef KUR_TB_RTL_MONITORS
+  // Close the hand-off between the dispatcher's result output and the
+  // soft-output unit on both sides at once, so that no beat is lost or taken
+  // twice. Force the input port of each side rather than the shared nets,
+  // because the dispatcher's output is its own pipeline register.
+  function automatic bit result_stall_closes();
+    bit closes;
+    if (result_stall_period == 0) return chance(result_stall_random, result_stall_percent);
+    closes = result_stall_phase < result_stall_hold;
+    result_stall_phase = (result_stall_phase + 1) % result_stall_period;
+    return closes;
+  endfunction
+
+  always @(negedge clk) begin
+    if (result_stall_left > 0 && result_stall_closes()) begin
+      force dut.u_soft_output.res_valid_i = 1'b0;
+      force dut.u_dispatch.res_ready_i = 1'b0;
+      result_path_closed = 1;
+      stall_closed_cycles++;
+    end else if (result_path_closed) begin
+      release dut.u_soft_output.res_valid_i;
+      release dut.u_dispatch.res_ready_i;
+      result_path_closed = 0;
+    end
+
+    // Count down and report the end
+    if (result_stall_left > 0) begin
+      result_stall_left--;
+      if (result_stall_left == 0)
+        note("tb", $sformatf(
+             "result path stall ends at cycle %0d: closed %0d of %0d cycles",
+             cycle,
+             stall_closed_cycles,
+             result_stall_length
+             ));
+    end
+  end
+
+  // Check that both sides see the path closed
+  always @(posedge clk) begin
+    if (result_path_closed) begin
+      result_closed_cycles++;
+      if (dut.res_valid === 1'b1) result_closed_waiting++;
+      if (dut.u_soft_output.res_valid_i !== 1'b0 || dut.u_dispatch.res_ready_i !== 1'b0)
+        check_failed("tb", $sformatf(
+                     "result path stall: soft-output valid %b, dispatcher ready %b while closed",
+                     dut.u_soft_output.res_valid_i,
+                     dut.u_dispatch.res_ready_i
+                     ));
+    end
+  end
+`endif
+
+  // -------------------------------------------------------------------------
+  // Engine starts waiting on a refused record
+  // -------------------------------------------------------------------------
+
+  // Count the first cycle of a pending start whose path is not free, as the
+  // engines' cover point does
+  int unsigned waiting_starts = 0;
+
+`ifdef KUR_TB_RTL_MONITORS
+  localparam int unsigned Engines = DefaultCfg.num_engines;
+
+  logic [Engines-1:0] start_pending;
+  logic [Engines-1:0] start_pending_before;
+  logic [Engines-1:0] turn_free;
+  logic [Engines-1:0] engine_reset_n;
+
+  for (genvar engine = 0; engine < Engines; engine++) begin : gen_engine_watch
+    assign start_pending[engine] = dut.gen_tse[engine].u_tse.u_step.start_pending_q;
+    assign turn_free[engine] = dut.gen_tse[engine].u_tse.u_step.s0_free;
+    assign engine_reset_n[engine] = dut.gen_tse[engine].u_tse.rst_ni;
+  end
+
+  always @(posedge clk) begin
+    for (int engine = 0; engine < Engines; engine++) begin
+      if (engine_reset_n[engine] && start_pending[engine] && !start_pending_before[engine] &&
+          !turn_free[engine])
+        waiting_starts++;
+    end
+    start_pending_before <= start_pending;
+  end
 `endif
 
   kur_apb_master #(
@@ -229,6 +331,7 @@ module kur_tb;
 
     // Take a seed from the command line over the case's own
     if ($value$plusargs("seed=%d", seed_override)) seed = seed_override;
+    case_seed = seed;
     note("tb", $sformatf(
          "seed %0d, read latency %0d..%0d, write latency %0d..%0d, AXI ready stalls %0d%%, ingress gaps %0d%%, egress stalls %0d%%, timeout %0d cycles",
          seed,
@@ -383,6 +486,43 @@ module kur_tb;
     int unsigned cycles;
     if (word_count(line) != 2 || $sscanf(line, "egress_hold %d", cycles) != 1) bad_command(line);
     sink.hold(cycles);
+  endtask
+
+  // Result path closed for a stretch, while the script goes on, either at
+  // random in PERCENT of cycles or for HOLD cycles out of every PERIOD
+  task automatic command_result_stall(string line);
+    int unsigned percent = 0;
+    int unsigned hold = 0;
+    int unsigned period = 0;
+    longint unsigned cycles;
+    string pattern;
+    if (word_count(line) == 3) begin
+      if ($sscanf(line, "result_stall %d %d", percent, cycles) != 2 || percent > 100) bad_command(line);
+      pattern = $sformatf("%0d%% at random", percent);
+    end else if (word_count(line) == 4) begin
+      if ($sscanf(line, "result_stall %d %d %d", hold, period, cycles) != 3 || hold > period ||
+          period == 0)
+        bad_command(line);
+      pattern = $sformatf("%0d of every %0d cycles", hold, period);
+    end else begin
+      bad_command(line);
+    end
+    if (cycles == 0) bad_command(line);
+`ifdef KUR_TB_RTL_MONITORS
+    if (result_stall_left > 0) check_failed("script", "result_stall while a stall runs");
+    result_stall_random = seed_state(case_seed, 4);
+    result_stall_percent = percent;
+    result_stall_hold = hold;
+    result_stall_period = period;
+    result_stall_phase = 0;
+    result_stall_length = cycles;
+    result_stall_left = cycles;
+    stall_closed_cycles = 0;
+    note("tb", $sformatf(
+         "result path stall starts at cycle %0d: closed %s for %0d cycles", cycle, pattern, cycles));
+`else
+    check_failed("script", "result_stall needs the RTL of the dispatcher and the soft-output unit");
+`endif
   endtask
 
   task automatic command_wait_irq(string line);
@@ -553,6 +693,9 @@ module kur_tb;
              resets);
     $display("cover: resets in traffic: axi %0d, ingress %0d, egress %0d",
              axi_memory.resets_in_traffic, source.resets_in_traffic, sink.resets_in_traffic);
+    $display("cover: result path closed %0d cycles, %0d with a record waiting",
+             result_closed_cycles, result_closed_waiting);
+    $display("cover: engine starts waiting on a refused record %0d", waiting_starts);
   endfunction
 
   // Longest reorder slot hold; +slot_hold_check makes the bound a check,
@@ -563,11 +706,32 @@ module kur_tb;
 `endif
   endfunction
 
+  // +min_waiting_starts=N keeps a case aimed at engine starts that wait on
+  // a refused record
+  function automatic void check_waiting_starts();
+    int unsigned minimum;
+    if (!$value$plusargs("min_waiting_starts=%d", minimum)) return;
+`ifdef KUR_TB_RTL_MONITORS
+    note("tb", $sformatf(
+         "engine starts waiting on a refused record: %0d, minimum %0d", waiting_starts, minimum));
+    if (waiting_starts < minimum)
+      check_failed("tb", $sformatf(
+                   "%0d engine starts waited on a refused record, fewer than %0d",
+                   waiting_starts,
+                   minimum
+                   ));
+    check_passed();
+`else
+    check_failed("tb", "+min_waiting_starts needs the RTL of the engines");
+`endif
+  endfunction
+
   task automatic finish_case();
     // Let the monitors take the last cycle before the tallies are read
     @(posedge clk);
     check_rates();
     report_slot_hold();
+    check_waiting_starts();
     if (!source.finished())
       note("source", $sformatf(
            "%0d of %0d ingress beats were not taken",
@@ -642,6 +806,7 @@ module kur_tb;
         "wait_irq": command_wait_irq(lines[i]);
         "wait_egress": command_wait_egress(lines[i]);
         "egress_hold": command_egress_hold(lines[i]);
+        "result_stall": command_result_stall(lines[i]);
         "reset": command_reset(lines[i]);
         "stream_start": source.start();
         "drain": command_drain(lines[i]);
