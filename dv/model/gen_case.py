@@ -2,6 +2,7 @@
 # Case folder generator
 
 import argparse
+import math
 import multiprocessing
 import os
 import sys
@@ -107,6 +108,7 @@ def run_batch(builder, definition, start_order="with_enable"):
         c.apb_write(reg.DESC_TAIL, count)
         c.apb_write(reg.CTRL, 1)
         c.command("stream_start")
+    result_stall(builder, definition)
     abort_points(builder, plans)
     c.command("drain", timeout)
     c.apb_poll(reg.CPL_TAIL, count % size, 0xFFFF, timeout)
@@ -116,6 +118,29 @@ def run_batch(builder, definition, start_order="with_enable"):
     c.apb_read(reg.ACTIVE_SEQ, count - 1)
     builder.finish_checks()
     return timeout
+
+
+def result_stall(builder, definition):
+    """Close the path from the dispatcher to the soft-output unit for a stretch."""
+    stall = definition.get("result_stall")
+    if stall is None:
+        return
+    cycles = int(stall["cycles"])
+    if "percent" in stall:
+        percent = int(stall["percent"])
+        if not 0 < percent <= 100 or cycles <= 0:
+            raise CaseError(f"{builder.name}: result_stall needs a percent of 1 to 100 and a positive cycle count")
+        builder.case.comment(f"result path closed in {percent} percent of the next {cycles} cycles")
+        builder.case.command("result_stall", percent, cycles)
+        return
+    hold = int(stall["hold"])
+    period = int(stall["period"])
+    if not 0 < hold <= period or cycles <= 0:
+        raise CaseError(f"{builder.name}: result_stall needs 0 < hold <= period and a positive cycle count")
+    if math.gcd(period, 6) != 1:
+        raise CaseError(f"{builder.name}: a result_stall period must be coprime to the six-cycle path turns")
+    builder.case.comment(f"result path closed {hold} of every {period} cycles for {cycles} cycles")
+    builder.case.command("result_stall", hold, period, cycles)
 
 
 def abort_points(builder, plans):
