@@ -89,6 +89,9 @@ plusargs and its own random-state option, and its commands are in
    * - ``+slot_hold_check``
      - makes the longest reorder slot hold a check against the case's
        ``slot_hold_bound`` (see `Slot hold`_)
+   * - ``+min_waiting_starts=N``
+     - fails the run if fewer than N engine starts waited on a refused
+       record (RTL runs only)
 
 The run prints the case's notes, each script command as it starts, and a
 line every 1,000 egress beats. The last line is ``N passed, N failed``,
@@ -183,6 +186,13 @@ the script commands in order:
        hold code 0 if the frame closed on a data beat and CODE if it closed
        on the error beat, and its ``emitted`` field must equal BASE plus the
        group's data beats divided by BPV
+   * - ``result_stall PERCENT CYCLES``
+     - closes the result path from the dispatcher to the soft-output unit in
+       PERCENT of the next CYCLES cycles, chosen at random, while the script
+       goes on (RTL runs only)
+   * - ``result_stall HOLD PERIOD CYCLES``
+     - closes it for the first HOLD cycles of every PERIOD over the next
+       CYCLES cycles, while the script goes on (RTL runs only)
    * - ``end``
      - runs the rate checks and ends the case; a script without it fails
 
@@ -235,6 +245,32 @@ the flops their reset only at the first edge.
 
 The memory keeps its contents over a reset and drops every burst in flight.
 
+Result path stalls
+~~~~~~~~~~~~~~~~~~
+
+At the top level the soft-output unit is never the bottleneck. It takes a
+record in ceil(bits/16) cycles, which equals the solver's ceil(N/2) cycles a
+vector only for 256-QAM, and egress backpressure cannot reach it because
+reorder slots are reserved at hand-off. ``result_stall`` holds it back. In a
+closed cycle the testbench forces the soft-output unit's ``res_valid_i`` and
+the dispatcher's ``res_ready_i`` low together, so no record beat is lost or
+taken twice, and it prints when the stall starts and ends. A period that
+shares a factor with 6 locks to the engines' six-cycle path turns, so the
+case writer accepts only a period coprime to 6. The expected files do not
+change with a stall, since the caps come from the data and never from
+timing.
+
+The forces reach into the RTL, so a netlist run (``KUR_NETLIST``) and the
+stand-in block leave them out, and a ``result_stall`` command fails there. A
+case asks for a stall with ``result_stall: {percent: P, cycles: C}`` or
+``result_stall: {hold: H, period: P, cycles: C}``, which the case writer
+turns into the command right after the stream starts.
+
+The testbench also counts engine starts that wait on a refused record, with
+the condition of the cover point ``engine_start_waiting`` (the first cycle of
+a pending start whose path is not free, over the twelve engines), and prints
+the count at the end. ``+min_waiting_starts=N`` makes it a check.
+
 Checks
 ------
 
@@ -263,6 +299,11 @@ run.
    * - slot hold (with ``+slot_hold_check`` only)
      - the longest reorder slot hold exceeds ``slot_hold_bound``, or the
        case gives no bound or no vector was handed off
+   * - waiting starts (with ``+min_waiting_starts`` only)
+     - fewer engine starts waited on a refused record than the minimum
+   * - result path stall
+     - the soft-output unit sees valid or the dispatcher sees ready in a
+       closed cycle
 
 The models check the block's side of each port with concurrent assertions
 (sampled at the rising edge, disabled in reset) and with a per-cycle check
@@ -351,13 +392,15 @@ contain and where each item is checked.
        stall, one layer with T=1
      - egress beats
    * - full result FIFO (``corner_result_fifo_full``)
-     - 256-QAM at 8 and 4 layers with caps of N and every vector at its
-       cap, then 8 layers with caps of 48 to 64 and T of 1 or 2, which keep
-       the engines busy and mix searches that complete early with searches
-       cut at the cap, so that records wait for a full result FIFO and a
-       start can wait in an engine's hand-off register
-     - egress beats, ``NODES``, cover points ``engine_record_held`` and
-       ``engine_start_waiting``
+     - 1 to 4 layers of every modulation with caps of N or N+1 and no
+       credit, so vectors of two or more layers end at their caps and many
+       paths end together,
+       while ``result_stall`` closes the result path for 250 of every 401
+       cycles, so that records wait for a full result FIFO and starts wait
+       in an engine's hand-off register (60 times in a run of
+       ``top_corner_result_fifo_full``, which requires 40)
+     - egress beats, ``NODES``, waiting-start count, cover points
+       ``engine_record_held`` and ``engine_start_waiting``
    * - downlink precoding
      - 8 layers, rho zero and non-zero, saturation
      - egress beats, completion ``saturated``
