@@ -128,10 +128,7 @@ module kur_tb;
   longint unsigned stall_closed_cycles = 0;
 
 `ifdef KUR_TB_RTL_MONITORS
-  // Close the hand-off between the dispatcher's result output and the
-  // soft-output unit on both sides at once, so that no beat is lost or taken
-  // twice. Force the input port of each side rather than the shared nets,
-  // because the dispatcher's output is its own pipeline register.
+  // Pick closed cycles at random or by phase
   function automatic bit result_stall_closes();
     bit closes;
     if (result_stall_period == 0) return chance(result_stall_random, result_stall_percent);
@@ -140,6 +137,10 @@ module kur_tb;
     return closes;
   endfunction
 
+  // Close the hand-off between the dispatcher's result output and the
+  // soft-output unit on both sides at once, so that no beat is lost or taken
+  // twice. Force the input port of each side rather than the shared nets,
+  // because the dispatcher's output is its own pipeline register.
   always @(negedge clk) begin
     if (result_stall_left > 0 && result_stall_closes()) begin
       force dut.u_soft_output.res_valid_i = 1'b0;
