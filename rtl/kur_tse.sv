@@ -35,7 +35,7 @@ module kur_tse
 
   logic [LayerCountW-1:0] layers;
   logic [TupleCountW-1:0] tuple_size;
-  logic [NumContexts-1:0][BitW:0] ctx_bits_q;
+  pair_count_t [NumContexts-1:0] ctx_pairs_q;
 
   // Step launch
   path_t turn;
@@ -95,19 +95,19 @@ module kur_tse
 
   // Register the job constants to keep the port off the step's paths. They
   // hold for the whole job, which must be set a cycle before its first hand-off.
-  // The bits of a vector are counted per context slot from the same port, so
-  // that the count is ready with the layers. A slot's modulations settle three
+  // The bit pairs of a vector are counted per context slot from the same port,
+  // so that the count is ready with the layers. A slot's modulations settle three
   // cycles after its broadcast beat, a cycle ahead of the earliest hand-off.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       layers <= '0;
       tuple_size <= '0;
-      ctx_bits_q <= '0;
+      ctx_pairs_q <= '0;
     end else begin
       layers <= job_i.layers;
       tuple_size <= job_i.tuple;
       for (int c = 0; c < NumContexts; c++) begin
-        ctx_bits_q[c] <= vector_bits(ctx_mods[c], job_i.layers);
+        ctx_pairs_q[c] <= vector_pairs(ctx_mods[c], job_i.layers);
       end
     end
   end
@@ -138,7 +138,7 @@ module kur_tse
       .rst_ni(rst_ni),
       .layers_i(layers),
       .abort_i(abort_i),
-      .ctx_bits_i(ctx_bits_q),
+      .ctx_pairs_i(ctx_pairs_q),
       .start_valid_i(start_valid_i),
       .start_ready_o(start_ready_o),
       .start_i(start_i),
@@ -216,7 +216,7 @@ module kur_tse
       .turn_radius_o(turn_radius),
       .s1_path_i(s1.path),
       .s1_ctx_i(s1.ctx),
-      .s1_total_i(s1.total),
+      .s1_total_i(pair_bits(s1.pairs)),
       .s3_path_i(s3_path),
       .s3_level_i(s3_level),
       .s3_ctx_i(s3_ctx),

@@ -20,7 +20,10 @@ module kur_tse_cancel
     input step_t s1_i,
 
     // Context reads, one cycle after their addresses
+    // verilator lint_off UNUSEDSIGNAL
+    // Entry 0 of a row lies left of every visited level
     input r_cplx_t [MaxLayers-1:0] row_i,
+    // verilator lint_on UNUSEDSIGNAL
     input level_const_t sib_const_i,
     input level_const_t low_const_i,
 
@@ -96,12 +99,13 @@ module kur_tse_cancel
   // visited symbols above, and the child visited in this step. Levels that
   // take no part in the sum are zeroed here rather than masked in stage 1,
   // so that stage 1 is one sum of products behind the row read. A start
-  // zeroes every level, which leaves the received value.
-  logic signed [MaxLayers-1:0][5:0] s1_value_i_q;
-  logic signed [MaxLayers-1:0][5:0] s1_value_q_q;
+  // zeroes every level, which leaves the received value. The leaf level is
+  // never cancelled from a row, so it has no value.
+  logic signed [MaxLayers-1:1][5:0] s1_value_i_q;
+  logic signed [MaxLayers-1:1][5:0] s1_value_q_q;
 
   always_ff @(posedge clk_i) begin
-    for (int m = 0; m < MaxLayers; m++) begin
+    for (int m = 1; m < MaxLayers; m++) begin
       symbol_t symbol;
       mod_e mod;
       logic used;
@@ -126,7 +130,7 @@ module kur_tse_cancel
   always_comb begin
     s1_low.re = ResW'(z_rd[s1_i.path][s1_i.low].re);
     s1_low.im = ResW'(z_rd[s1_i.path][s1_i.low].im);
-    for (int m = 0; m < MaxLayers; m++) begin
+    for (int m = 1; m < MaxLayers; m++) begin
       logic signed [5:0] value_i;
       logic signed [5:0] value_q;
       value_i = s1_value_i_q[m];

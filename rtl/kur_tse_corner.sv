@@ -26,6 +26,7 @@ module kur_tse_corner
 );
 
   localparam int unsigned Groups = 4;
+  localparam int unsigned GroupRowW = $clog2(MaxPam / Groups);
   localparam int unsigned SumW = CostW + 1;
 
   typedef struct packed {
@@ -35,6 +36,15 @@ module kur_tse_corner
     pam_idx_t index_i;
     pam_idx_t index_q;
   } cand_t;
+
+  // Best corner of a group, its row counted from the group's first row
+  typedef struct packed {
+    logic valid;
+    logic [SumW-1:0] sum;
+    logic [GroupRowW-1:0] row;
+    pam_idx_t index_i;
+    pam_idx_t index_q;
+  } group_cand_t;
 
   // Corner of one staircase row, with the places of its two costs
   typedef struct packed {
@@ -48,8 +58,9 @@ module kur_tse_corner
   corner_t [MaxPam-1:0] corners;
   corner_t [MaxPam-1:0] corners_q;
   cand_t [MaxPam-1:0] rows;
-  cand_t [Groups-1:0] group_best;
-  cand_t [Groups-1:0] group_best_q;
+  group_cand_t [Groups-1:0] group_best;
+  group_cand_t [Groups-1:0] group_best_q;
+  cand_t [Groups-1:0] group_rows;
   metric_t parent_q;
   cand_t best;
 
@@ -107,9 +118,17 @@ module kur_tse_corner
     for (int g = 0; g < Groups; g++) begin
       cand_t low;
       cand_t high;
+      cand_t winner;
       low = pick(rows[4*g], rows[4*g+1]);
       high = pick(rows[4*g+2], rows[4*g+3]);
-      group_best[g] = pick(low, high);
+      winner = pick(low, high);
+      group_best[g] = '{
+          valid: winner.valid,
+          sum: winner.sum,
+          row: winner.row[GroupRowW-1:0],
+          index_i: winner.index_i,
+          index_q: winner.index_q
+      };
     end
   end
 
@@ -118,10 +137,21 @@ module kur_tse_corner
     parent_q <= parent_i;
   end
 
+  // Prefix each group row with its group
+  always_comb begin
+    for (int g = 0; g < Groups; g++) begin
+      group_rows[g] = '{
+          valid: group_best_q[g].valid,
+          sum: group_best_q[g].sum,
+          row: {(PamIdxW - GroupRowW)'(g), group_best_q[g].row},
+          index_i: group_best_q[g].index_i,
+          index_q: group_best_q[g].index_q
+      };
+    end
+  end
+
   // Reduce the groups and add the parent metric
-  assign best = pick(
-      pick(group_best_q[0], group_best_q[1]), pick(group_best_q[2], group_best_q[3])
-  );
+  assign best = pick(pick(group_rows[0], group_rows[1]), pick(group_rows[2], group_rows[3]));
   assign found_o = best.valid;
   assign metric_o = parent_q + TseMetricW'(best.sum);
   assign row_o = best.row;

@@ -20,7 +20,14 @@ module kur_tse_cost
   localparam int unsigned SumW = SquareW + 4;
   localparam int unsigned Half = 8;
 
+  // The quadratic weight times an odd square below 2^8 fits OffsetW bits, as
+  // does the offset
+  localparam int unsigned TermW = OffsetW + 1;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // A square is 0 or 1 modulo 4, so its bit 1 is always zero and is not stored
   logic [SquareW-1:0] square;
+  // verilator lint_on UNUSEDSIGNAL
   logic signed [RW+1:0] diag3;
   logic signed [ResW+RW-1:0] linear;
   logic signed [ResW+RW+1:0] linear3;
@@ -30,9 +37,10 @@ module kur_tse_cost
 
   logic signed [SumW-1:0] linear_first[Half];
   logic signed [SumW-1:0] linear_second[Half];
-  logic signed [SumW-1:0] level_terms[Half];
-  logic signed [SumW-1:0] level_terms_q[Half];
-  logic [SquareW-1:0] square_q;
+  logic [TermW-1:0] level_terms[Half];
+  logic [TermW-1:0] level_terms_q[Half];
+  logic [SquareW-2:0] square_q;
+  logic [SquareW-1:0] square_full;
 
   // Form a^2, a * r_ll and 3 * a * r_ll. Tripling the narrow diagonal ahead
   // of its product is shorter than tripling the wide product.
@@ -45,17 +53,19 @@ module kur_tse_cost
   // a^2 waits for the second stage, which keeps a sum off the square.
   always_comb begin
     for (int t = 0; t < Half; t++) begin
-      level_terms[t] = SumW'(level_i.quad) * SumW'((2 * t + 1) * (2 * t + 1))
-          + SumW'(level_i.offset);
+      level_terms[t] = TermW'(level_i.quad) * TermW'((2 * t + 1) * (2 * t + 1))
+          + TermW'(level_i.offset);
     end
   end
 
   always_ff @(posedge clk_i) begin
     linear_q <= linear;
     linear3_q <= linear3;
-    square_q <= square;
+    square_q <= {square[SquareW-1:2], square[0]};
     level_terms_q <= level_terms;
   end
+
+  assign square_full = {square_q[SquareW-2:1], 1'b0, square_q[0]};
 
   // Scale the linear term by the odd magnitudes 1 to 15, as two shifted
   // copies of a * r_ll or 3 * a * r_ll each
@@ -116,10 +126,10 @@ module kur_tse_cost
       logic signed [SumW-1:0] total;
       // verilator lint_on UNUSEDSIGNAL
       if (e >= Half) begin
-        total = SumW'(square_q) + level_terms_q[e-Half] - linear_first[e-Half]
+        total = SumW'(square_full) + SumW'(level_terms_q[e-Half]) - linear_first[e-Half]
             - linear_second[e-Half];
       end else begin
-        total = SumW'(square_q) + level_terms_q[Half-1-e] + linear_first[Half-1-e]
+        total = SumW'(square_full) + SumW'(level_terms_q[Half-1-e]) + linear_first[Half-1-e]
             + linear_second[Half-1-e];
       end
       cost_o[e] = total[16+:CostW];

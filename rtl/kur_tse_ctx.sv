@@ -49,7 +49,10 @@ module kur_tse_ctx
   logic [CtxW-1:0] write_ctx_q;
   logic [LayerW-1:0] write_level_q;
   r_cplx_t [MaxLayers-1:0] write_row_q;
-  level_const_t write_const_q;
+  mod_e write_mod_q;
+  logic signed [RW-1:0] write_diag_q;
+  logic signed [RW-1:0] write_slice_q;
+  logic [QuadW-1:0] write_quad_q;
   logic [QuadW-1:0] write_weight_q;
   logic [DiffW-1:0] write_clip_q;
   logic [OffsetW-1:0] offset;
@@ -97,18 +100,17 @@ module kur_tse_ctx
       write_level_q <= beat_q.level;
       write_row_q <= beat_q.r;
       write_clip_q <= beat_q.clip_dist;
-      write_const_q.mod <= beat_q.mod;
-      write_const_q.diag <= beat_q.r[beat_q.level].re;
-      write_const_q.slice <= slice_clamped;
-      write_const_q.quad <= quad;
-      write_const_q.offset <= '0;
+      write_mod_q <= beat_q.mod;
+      write_diag_q <= beat_q.r[beat_q.level].re;
+      write_slice_q <= slice_clamped;
+      write_quad_q <= quad;
       write_weight_q <= reg_weight;
     end
   end
 
   // Multiply the weight by xmax^2 of the level's PAM
   always_comb begin
-    unique case (write_const_q.mod)
+    unique case (write_mod_q)
       ModQpsk:  offset = OffsetW'(write_weight_q);
       Mod16Qam: offset = OffsetW'(write_weight_q) * OffsetW'(9);
       Mod64Qam: offset = OffsetW'(write_weight_q) * OffsetW'(49);
@@ -136,10 +138,13 @@ module kur_tse_ctx
 
     always_ff @(posedge clk_i) begin
       if (write_valid_q && (write_ctx_q == CtxW'(c))) begin
-        level_const_t entry;
-        entry = write_const_q;
-        entry.offset = offset;
-        consts_q[write_level_q] <= entry;
+        consts_q[write_level_q] <= '{
+            mod: write_mod_q,
+            diag: write_diag_q,
+            slice: write_slice_q,
+            quad: write_quad_q,
+            offset: offset
+        };
         clip_q <= write_clip_q;
       end
     end

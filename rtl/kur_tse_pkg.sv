@@ -18,10 +18,15 @@ package kur_tse_pkg;
   localparam int unsigned PtrW = 5;
   localparam int unsigned BeatCountW = 3;
 
+  // Every level carries as many Q bits as I bits, so the bit count of a
+  // vector is even and is registered as a count of bit pairs
+  localparam int unsigned PairCountW = $clog2(MaxBits / 2 + 1);
+
   typedef logic [TseMetricW-1:0] metric_t;
   typedef logic [CostW-1:0] cost_t;
   typedef logic [PamIdxW-1:0] pam_idx_t;
   typedef logic [PtrW-1:0] ptr_t;
+  typedef logic [PairCountW-1:0] pair_count_t;
 
   // Paths interleaved on the six-stage step pipeline. Path state is read
   // through views of PathSlots entries, one for every value of the index.
@@ -75,7 +80,7 @@ package kur_tse_pkg;
     logic [LayerW-1:0] level;
     logic [LayerW-1:0] low;
     logic leaf;
-    logic [BitW:0] total;
+    pair_count_t pairs;
     metric_t metric;
     symbol_t symbol;
     pam_idx_t row;
@@ -139,17 +144,28 @@ package kur_tse_pkg;
     endcase
   endfunction
 
+  // Bit pairs of a vector: the I bits of every level
+  function automatic pair_count_t vector_pairs(mod_e [MaxLayers-1:0] mods,
+                                               logic [LayerCountW-1:0] layers);
+    pair_count_t pairs;
+    pairs = '0;
+    for (int l = 0; l < MaxLayers; l++) begin
+      if (l < int'(layers)) begin
+        pairs = pairs + PairCountW'(pam_bits(mods[l]));
+      end
+    end
+    return pairs;
+  endfunction
+
+  // Bit count of a pair count
+  function automatic logic [BitW:0] pair_bits(pair_count_t pairs);
+    return (BitW + 1)'({pairs, 1'b0});
+  endfunction
+
   // Bits of a vector: the symbol bits of every level, packed leaf level first
   function automatic logic [BitW:0] vector_bits(mod_e [MaxLayers-1:0] mods,
                                                 logic [LayerCountW-1:0] layers);
-    logic [BitW:0] total;
-    total = '0;
-    for (int l = 0; l < MaxLayers; l++) begin
-      if (l < int'(layers)) begin
-        total = total + (BitW + 1)'(2 * pam_bits(mods[l]));
-      end
-    end
-    return total;
+    return pair_bits(vector_pairs(mods, layers));
   endfunction
 
   // Symbol bits in symbol order (I bits, then Q bits), entry 0 first

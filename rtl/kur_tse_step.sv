@@ -13,7 +13,7 @@ module kur_tse_step
     // verilator lint_on SYNCASYNCNET
     input logic [LayerCountW-1:0] layers_i,
     input logic abort_i,
-    input logic [NumContexts-1:0][BitW:0] ctx_bits_i,
+    input pair_count_t [NumContexts-1:0] ctx_pairs_i,
 
     input logic start_valid_i,
     output logic start_ready_o,
@@ -98,7 +98,7 @@ module kur_tse_step
   logic s0_visit;
   logic [CtxW-1:0] s0_ctx;
   logic [LayerW-1:0] s0_low;
-  logic [BitW:0] s0_bits;
+  pair_count_t s0_pairs;
 
   logic hold_valid_q;
   path_t hold_path_q;
@@ -241,9 +241,9 @@ module kur_tse_step
   end
 
   // Launch the step, and read the context row of the lower level at once
-  assign s0_ctx  = s0_start ? start_q.ctx : ctx_rd[turn_q];
-  assign s0_bits = s0_start ? ctx_bits_i[start_q.ctx] : ctx_bits_i[ctx_rd[turn_q]];
-  assign s0_low  = s0_start ? LayerW'(layers_i - 1'b1) : s0_level - 1'b1;
+  assign s0_ctx   = s0_start ? start_q.ctx : ctx_rd[turn_q];
+  assign s0_pairs = s0_start ? ctx_pairs_i[start_q.ctx] : ctx_pairs_i[ctx_rd[turn_q]];
+  assign s0_low   = s0_start ? LayerW'(layers_i - 1'b1) : s0_level - 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -256,7 +256,7 @@ module kur_tse_step
       s1_q.level <= s0_level;
       s1_q.low <= s0_low;
       s1_q.leaf <= s0_start ? (layers_i == LayerCountW'(1)) : (s0_level == LayerW'(1));
-      s1_q.total <= s0_bits;
+      s1_q.pairs <= s0_pairs;
       s1_q.metric <= s0_start ? '0 : turn_next_metric_i[s0_level];
       s1_q.symbol <= turn_next_symbol_i[s0_level];
       s1_q.row <= turn_next_row_i[s0_level];

@@ -418,7 +418,7 @@ module kur_tse_update
 
   always_comb begin
     logic [7:0] leaf_symbol;
-    s5_total = s5_q.total;
+    s5_total = pair_bits(s5_q.pairs);
     s5_leaf_bits = 4'(2 * pam_bits(s5_leaf_mod));
     leaf_symbol = symbol_bits(s5_leaf_mod, s5_low_order_q.i.nearest, s5_low_order_q.q.nearest);
     s5_bits = s5_upper_bits_q;
