@@ -30,12 +30,12 @@ module kur_regs
   logic enable_q;
   logic [IrqW-1:0] irq_status_q;
   logic [IrqW-1:0] irq_enable_q;
-  logic [AxiAddrW-1:0] desc_base_q;
+  logic [AxiAddrW-1:DescShift] desc_base_q;
   logic [RingIdxW-1:0] desc_size_q;
   logic [RingIdxW-1:0] desc_head_q;
   logic [RingIdxW-1:0] desc_tail_q;
   logic [SeqW-1:0] next_seq_q;
-  logic [AxiAddrW-1:0] cpl_base_q;
+  logic [AxiAddrW-1:CplShift] cpl_base_q;
   logic [RingIdxW-1:0] cpl_size_q;
   logic [RingIdxW-1:0] cpl_head_q;
   logic [RingIdxW-1:0] cpl_tail_q;
@@ -100,7 +100,7 @@ module kur_regs
         writable = 1'b1;
       end
       RegDescBaseLo: begin
-        rdata = desc_base_q[31:0];
+        rdata = {desc_base_q[31:DescShift], DescShift'(0)};
         writable = 1'b1;
         write_refused = !ring_config_open;
       end
@@ -121,7 +121,7 @@ module kur_regs
         write_refused = (wdata[RingIdxW-1:0] >= desc_size_q);
       end
       RegCplBaseLo: begin
-        rdata = cpl_base_q[31:0];
+        rdata = {cpl_base_q[31:CplShift], CplShift'(0)};
         writable = 1'b1;
         write_refused = !ring_config_open;
       end
@@ -310,12 +310,12 @@ module kur_regs
   always_comb begin
     regs_to_job_o = '0;
     regs_to_job_o.enable = enable_q;
-    regs_to_job_o.desc_base = {desc_base_q[AxiAddrW-1:DescShift], DescShift'(0)};
+    regs_to_job_o.desc_base = {desc_base_q, DescShift'(0)};
     regs_to_job_o.desc_size = desc_size_q;
     regs_to_job_o.desc_head = desc_head_q;
     regs_to_job_o.desc_tail = desc_tail_q;
     regs_to_job_o.next_seq = next_seq_q;
-    regs_to_job_o.cpl_base = {cpl_base_q[AxiAddrW-1:CplShift], CplShift'(0)};
+    regs_to_job_o.cpl_base = {cpl_base_q, CplShift'(0)};
     regs_to_job_o.cpl_size = cpl_size_q;
     regs_to_job_o.cpl_head = cpl_head_q;
     regs_to_job_o.cpl_tail = cpl_tail_q;
