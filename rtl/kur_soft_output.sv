@@ -97,22 +97,27 @@ module kur_soft_output
     end
   end
 
-  // Pair offset of each layer in the output row, fixed for the job
-  logic [MaxLayers-1:0][PairW:0] layer_start_q;
+  // Pair offset of each layer in the output row, fixed for the job. A start
+  // counts the pairs of the layers below, fewer than RowPairs, so layer 0
+  // needs no register.
+  logic [MaxLayers-1:1][PairW-1:0] layer_start_q;
+  logic [MaxLayers-1:0][PairW-1:0] layer_start;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       layer_start_q <= '0;
     end else begin
-      for (int layer = 0; layer < MaxLayers; layer++) begin
-        automatic logic [PairW:0] start = '0;
+      for (int layer = 1; layer < MaxLayers; layer++) begin
+        automatic logic [PairW-1:0] start = '0;
         for (int lower = 0; lower < layer; lower++) begin
-          start = start + (PairW + 1)'(bits_per_symbol(job_i.mods[lower]) >> 1);
+          start = start + PairW'(bits_per_symbol(job_i.mods[lower]) >> 1);
         end
         layer_start_q[layer] <= start;
       end
     end
   end
+
+  assign layer_start = {layer_start_q, PairW'(0)};
 
   // ---------------------------------------------------------------------------
   // Stage 0: accept a beat, multiply, place the levels
@@ -130,8 +135,11 @@ module kur_soft_output
   logic [BudgetW-1:0] beat_credit;
 
   logic [MaxLayers-1:0][HalfBitsW-1:0] level_pairs;
-  logic [MaxLayers-1:0][PairW:0] level_tree_start;
-  logic [MaxLayers-1:0][PairW:0] level_row_start;
+  // verilator lint_off UNUSEDSIGNAL
+  // Level 0 starts the record, at pair 0
+  logic [MaxLayers-1:0][PairW-1:0] level_tree_start;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [MaxLayers-1:0][PairW-1:0] level_row_start;
 
   // Ready once out of reset; the unit never stalls
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -167,7 +175,7 @@ module kur_soft_output
 
   // Find where each level sits in the record and in the row
   always_comb begin
-    automatic logic [PairW:0] tree_start = '0;
+    automatic logic [PairW-1:0] tree_start = '0;
     for (int level = 0; level < MaxLayers; level++) begin
       if (LayerCountW'(level) < job_i.layers) begin
         level_pairs[level] = HalfBitsW'(bits_per_symbol(level_mod_q[beat_ctx][level]) >> 1);
@@ -175,8 +183,8 @@ module kur_soft_output
         level_pairs[level] = '0;
       end
       level_tree_start[level] = tree_start;
-      level_row_start[level] = layer_start_q[level_layer_q[beat_ctx][level]];
-      tree_start = tree_start + (PairW + 1)'(level_pairs[level]);
+      level_row_start[level] = layer_start[level_layer_q[beat_ctx][level]];
+      tree_start = tree_start + PairW'(level_pairs[level]);
     end
   end
 
@@ -193,8 +201,9 @@ module kur_soft_output
   logic [LeftW-1:0] s1_left_q;
   logic [RightW-1:0] s1_right_q;
   logic [MaxLayers-1:0][HalfBitsW-1:0] s1_level_pairs_q;
-  logic [MaxLayers-1:0][PairW:0] s1_level_tree_q;
-  logic [MaxLayers-1:0][PairW:0] s1_level_row_q;
+  logic [MaxLayers-1:1][PairW-1:0] s1_level_tree_q;
+  logic [MaxLayers-1:0][PairW-1:0] s1_level_tree;
+  logic [MaxLayers-1:0][PairW-1:0] s1_level_row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -220,7 +229,7 @@ module kur_soft_output
       s1_left_q <= left_shift_q[beat_ctx];
       s1_right_q <= right_shift_q[beat_ctx];
       s1_level_pairs_q <= level_pairs;
-      s1_level_tree_q <= level_tree_start;
+      s1_level_tree_q <= level_tree_start[MaxLayers-1:1];
       s1_level_row_q <= level_row_start;
     end
   end
@@ -244,17 +253,19 @@ module kur_soft_output
     end
   end
 
+  assign s1_level_tree = {s1_level_tree_q, PairW'(0)};
+
   // Each row pair takes its byte pair from the level that covers it
   always_comb begin
     for (int pair = 0; pair < RowPairs; pair++) begin
       automatic logic [PairW:0] source = '0;
       automatic logic hit = 1'b0;
       for (int level = 0; level < MaxLayers; level++) begin
-        automatic logic [PairW:0] offset = (PairW + 1)'(pair) - s1_level_row_q[level];
-        if ((PairW + 1)'(pair) >= s1_level_row_q[level]
-            && offset < (PairW + 1)'(s1_level_pairs_q[level])) begin
+        automatic logic [PairW:0] row_start = (PairW + 1)'(s1_level_row_q[level]);
+        automatic logic [PairW:0] offset = (PairW + 1)'(pair) - row_start;
+        if ((PairW + 1)'(pair) >= row_start && offset < (PairW + 1)'(s1_level_pairs_q[level])) begin
           hit = 1'b1;
-          source = source | (s1_level_tree_q[level] + offset);
+          source = source | (s1_level_tree[level] + offset);
         end
       end
       pair_take[pair] = hit && (source[PairW-1:LanePairW] == s1_beat_q);
