@@ -486,7 +486,8 @@ module kur_mac_array
   logic [Cols-1:0] s3_keep;
   logic [PhaseW-1:0] s3_phase;
   logic [Rows-1:0] s3_own;
-  logic [Rows-1:0][Rows-1:0] s3_upper;
+  // Rows of the upper half that each layer sums
+  logic [Rows-1:0][HalfRows-1:0] s3_upper;
   part_t [Rows-1:0][1:0] s3_part;
   col_part_t [Cols-1:0][1:0] s3_col;
 
@@ -514,8 +515,8 @@ module kur_mac_array
       for (int layer = 0; layer < Rows; layer++) begin
         s3_own[layer] <= map_live[layer][s2_phase] &&
             (map_layer[layer][s2_phase] == LayerW'(layer));
-        for (int row = 0; row < Rows; row++) begin
-          s3_upper[layer][row] <= (row >= HalfRows) && (row != layer) && map_live[row][s2_phase] &&
+        for (int row = HalfRows; row < Rows; row++) begin
+          s3_upper[layer][row-HalfRows] <= (row != layer) && map_live[row][s2_phase] &&
               (map_layer[row][s2_phase] == LayerW'(layer));
         end
       end
@@ -593,7 +594,7 @@ module kur_mac_array
           own = s3_part[layer];
         end
         for (int row = HalfRows; row < Rows; row++) begin
-          if (s3_upper[layer][row]) begin
+          if (s3_upper[layer][row-HalfRows]) begin
             upper = upper | s3_part[row];
           end
         end
@@ -734,7 +735,7 @@ module kur_mac_array
     else $error("kur_mac_array: layer %0d summed from two upper rows", layer);
 
     assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid |->
-                     (s3_upper[layer] == upper_match))
+                     (s3_upper[layer] == upper_match[Rows-1:HalfRows]))
     else $error("kur_mac_array: row select of layer %0d differs from the slot map", layer);
   end
 
