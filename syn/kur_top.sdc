@@ -1,9 +1,10 @@
 # kur_top timing constraints (times in ps)
 
-set clock_period 3000
-set input_max [expr {0.30 * $clock_period}]
+source [file join $::env(KUR_SYN_DIR) unit_ports.tcl]
+
+set input_max $outside_share
 set input_min 50
-set output_max [expr {0.30 * $clock_period}]
+set output_max $outside_share
 set output_min 50
 
 create_clock -name clk -period $clock_period [get_ports clk_i]

@@ -1,43 +1,47 @@
-# Unit port budgets (times in ps)
+# Shares of the clock period at the unit ports (times in ps)
 
 set clock_period 3000
 
-# Neighbour launch and capture at the slow corner
-set launch_register 60
-set launch_logic 1050
-set capture_register 30
-set capture_logic 1050
+# Share of a register at either end of a crossing, counted from the clock
+# edge at the unit's clock port as the unit runs time it. A register launch
+# holds the unit's own clock tree, the clock-to-output time and the port
+# buffer. The large units (the dispatcher, the solver, the MAC array, the Gram
+# and Cholesky unit and the engine) have trees of some 450 ps at WC after
+# layout, the others less. A register capture holds the port buffer, an enable
+# or reset multiplexer and the setup time, with the hold buffers that the
+# unit's own clock tree makes room for. A valid that drives the enables of a
+# wide register adds the buffer tree of that net.
+set register_launch 600
+set large_register_launch 750
+set register_capture 100
+set enable_capture 350
+
+# Share outside the block at its ports, the one kur_top.sdc gives
+set outside_share [expr {round(0.30 * $clock_period)}]
 
 # Wire between units, with repeaters: near is an adjacent unit, far crosses
 # the floorplan to or from the twelve engines
 set wire_near 150
 set wire_far 500
 
+# Logic of the top level between units: the direction multiplexers and the
+# gates that steer a valid or ready by direction, and the reduction of the
+# engines' idle flags
+set gate_mux 50
+set gate_reduce 100
+
 # Earliest input at the fast corner: the neighbour's clock tree and its
 # register. Outputs need no hold margin beyond the receiver's own tree.
 set input_min 100
 set output_min 0
 
-create_clock -name clk -period $clock_period [get_ports clk_i]
-
-# Reset assertion is asynchronous and its release is synchronized in the
-# block, so the reset input has no timed path
-set_input_delay -clock clk -max $launch_register [get_ports rst_ni]
-set_input_delay -clock clk -min $input_min [get_ports rst_ni]
-set_false_path -from [get_ports rst_ni]
-
-# Input delay from a neighbour's register or logic over a near or far wire
-proc unit_input {ports source wire} {
-  set launch [set ::launch_$source]
-  set flight [set ::wire_$wire]
-  set_input_delay -clock clk -max [expr {$launch + $flight}] $ports
-  set_input_delay -clock clk -min $::input_min $ports
-}
-
-# Output delay into a neighbour's register or logic over a near or far wire
-proc unit_output {ports sink wire} {
-  set capture [set ::capture_$sink]
-  set flight [set ::wire_$wire]
-  set_output_delay -clock clk -max [expr {$capture + $flight}] $ports
-  set_output_delay -clock clk -min $::output_min $ports
+# Stop the run when a unit's crossings were not applied. Synthesis reads a
+# failed command of a constraint file as a warning and goes on, but it stops
+# a file that runs past its step limit, so the loop ends it. The router reads
+# with all of Tcl and has already stopped at the error.
+proc require_crossings {} {
+  if {![info exists ::crossings_applied]} {
+    puts "Error: port budgets not applied, the constraints are incomplete"
+    while {1} {}
+  }
 }
