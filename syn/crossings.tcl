@@ -431,7 +431,9 @@ crossing precoded_ready -wire near -launch 1600 -capture 1250 \
 crossing solution_valid -wire near -launch 1200 -capture 1650 \
   -from {kur_trisolve zvec_valid_o} \
   -to {kur_dispatch zvec_valid_i}
-crossing solution -wire near -launch 2750 -capture register \
+# The dispatcher writes each solution bit into one entry of its two vector
+# queues, a fan-out of 32 behind the hold buffers of the port.
+crossing solution -wire near -launch 2500 -capture enable \
   -from {kur_trisolve zvec_o*} \
   -to {kur_dispatch zvec_i*}
 crossing solution_ready -wire near -launch 1200 -capture 1650 \
