@@ -6,11 +6,12 @@ set clock_period 3000
 # edge at the unit's clock port as the unit runs time it. A register launch
 # holds the unit's own clock tree, the clock-to-output time and the port
 # buffer. The large units (the dispatcher, the solver, the MAC array, the Gram
-# and Cholesky unit and the engine) have trees of some 450 ps at WC after
+# and Cholesky unit and the engine) have trees of some 400 ps at WC after
 # layout, the others less. A register capture holds the port buffer, an enable
 # or reset multiplexer and the setup time, with the hold buffers that the
 # unit's own clock tree makes room for. A valid that drives the enables of a
-# wide register adds the buffer tree of that net.
+# wide register, or a value written into one of many entries, adds the
+# buffer tree of that net.
 set register_launch 600
 set large_register_launch 750
 set register_capture 100
