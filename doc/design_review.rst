@@ -5,7 +5,8 @@ The plan was reviewed before design work by readers who had only the
 requirements and the plan. Each row below is a fault they showed with a
 concrete case, the fix taken into the plan or the specification, and the test
 or run that covers it. Each test named is in ``dv/tests/regression.list``.
-Rows 13 to 17 came from a second reading of the plan.
+Rows 13 to 17 came from a second reading of the plan, and row 18 was found in
+the unit constraints after release 1.0.
 
 .. list-table::
    :header-rows: 1
@@ -162,3 +163,21 @@ Rows 13 to 17 came from a second reading of the plan.
      - The abort names the job's sequence number and is ignored unless it
        matches the active job.
      - ``top_abort_late_closed_job`` and the abort cases of ``unit_ctrl``
+   * - 18
+     - The engine takes the dispatcher's hand-off (``start_valid_i``,
+       ``start_i``) as launched by logic and arriving at 1,550 ps, while the
+       dispatcher may drive it through logic until 2,470 ps. The engine's
+       results leave its logic at 1,450 ps, and the dispatcher takes them as
+       launched by a register, with 2,440 ps of its own: 1,450 + 500 + 2,440
+       ps against a 3,000 ps period. Each unit met its own constraints, and
+       no run timed the path between two units.
+     - serious
+     - Every crossing is defined once, with launch, wire and capture shares
+       that add up to the period, and both units' constraints are read from
+       that row. A port in no crossing or in two stops the run (Synthesis
+       and layout, Unit constraints).
+     - The unit layouts with the new budgets (``make pnr-<unit>`` for the
+       DMA master, job unit, context store, stream unit, dispatcher and
+       solver). The register unit, soft-output unit, Gram unit, MAC array
+       and engine meet the new budgets by the synthesis estimate only
+       (``make synth-<unit>``) and are still to be laid out with them.
