@@ -36,13 +36,9 @@ set gate_reduce 100
 set input_min 100
 set output_min 0
 
-# Stop the run when a unit's crossings were not applied. Synthesis reads a
-# failed command of a constraint file as a warning and goes on, but it stops
-# a file that runs past its step limit, so the loop ends it. The router reads
-# with all of Tcl and has already stopped at the error.
+# Stop the run when a unit's crossings were not applied
 proc require_crossings {} {
   if {![info exists ::crossings_applied]} {
-    puts "Error: port budgets not applied, the constraints are incomplete"
-    while {1} {}
+    error "port budgets not applied, the constraints are incomplete"
   }
 }
