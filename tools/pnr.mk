@@ -66,6 +66,7 @@ $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 		$(call unit_dir,$*) $(PD_THREADS) $(SLOW_LIBS) \
 		> $(call unit_dir,$*)/synth.log 2>&1 || \
 		{ tail -n 20 $(call unit_dir,$*)/synth.log; exit 1; }
+	$(call sdc_check,$(call unit_dir,$*)/synth.log)
 	@grep -h "FLOW-040" $(call unit_dir,$*)/synth.log
 	@cat $(call unit_dir,$*)/wns.txt
 

@@ -32,7 +32,19 @@ define synth_run
 	SYNTH_KEEP="$(4)" SYNTH_NO_REFERENCE=1 gatesyn tools/synth_unit.tcl $(1) \
 		$(3)/sources.f syn/kur_top.sdc $(3) $(SYNTH_THREADS) $(SLOW_LIBS) \
 		> $(3)/synth.log 2>&1 || { tail -n 30 $(3)/synth.log; exit 1; }
+	$(call sdc_check,$(3)/synth.log)
 	$(PYTHON) tools/synth_report.py $(3) $(1)
+endef
+
+# Fail a synthesis whose constraints did not read whole: gatesyn reports a
+# failed constraint command as warning SDC-002 and goes on without it
+# $(1) synthesis log
+define sdc_check
+	@if grep -q "SDC-002" $(1); then \
+		grep "SDC-002" $(1); \
+		echo "synth: a constraint command failed, see $(1)"; \
+		exit 1; \
+	fi
 endef
 
 # Four-state simulation of the top-level testbench
