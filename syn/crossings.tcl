@@ -441,13 +441,11 @@ crossing solution_ready -wire near -launch 1200 -capture 1650 \
   -to {kur_trisolve zvec_ready_i}
 
 # Dispatcher and engines, across the floorplan. Each engine takes the
-# vector into a register, behind the enable that the grant drives. The
-# engine's captures are wider than a register's share, because every far
-# input gets some 380 ps of hold buffers at WC ahead of its first gate.
-crossing engine_start_valid -wire far -launch 1950 -capture 550 \
+# vector into a register, behind the enable that the grant drives.
+crossing engine_start_valid -wire far -launch 2150 -capture enable \
   -from {kur_dispatch start_valid_o*} \
   -to {kur_tse start_valid_i}
-crossing engine_start -wire far -launch 2250 -capture 250 \
+crossing engine_start -wire far -launch 2400 -capture register \
   -from {kur_dispatch start_o*} \
   -to {kur_tse start_i*}
 crossing engine_ready -wire far -launch large_register -capture 1750 \
@@ -456,7 +454,7 @@ crossing engine_ready -wire far -launch large_register -capture 1750 \
 crossing engine_result -wire far -launch 900 -capture 1600 \
   -from {kur_tse {res_valid_o res_o*}} \
   -to {kur_dispatch {eng_res_valid_i* eng_res_i*}}
-crossing engine_result_ready -wire far -launch 2220 -capture 280 \
+crossing engine_result_ready -wire far -launch 2300 -capture 200 \
   -from {kur_dispatch eng_res_ready_o*} \
   -to {kur_tse res_ready_i}
 
