@@ -176,8 +176,6 @@ the unit constraints after release 1.0.
        that add up to the period, and both units' constraints are read from
        that row. A port in no crossing or in two stops the run (Synthesis
        and layout, Unit constraints).
-     - The unit layouts with the new budgets (``make pnr-<unit>`` for the
-       DMA master, job unit, context store, stream unit, dispatcher and
-       solver). The register unit, soft-output unit, Gram unit, MAC array
-       and engine meet the new budgets by the synthesis estimate only
-       (``make synth-<unit>``) and are still to be laid out with them.
+     - The unit layouts with the new budgets (``make pnr-<unit>``): ten of
+       the eleven units pass. The engine misses by 66.8 ps at WC on its
+       far inputs, a known issue (Synthesis and layout, Layout).
