@@ -102,12 +102,13 @@ layout, and `tools/README.rst` lists the tools behind each step.
 | precoder EVM against a floating-point regularized zero-forcing precoder, condition number up to 30 | at most -40 dB | -60.1 dB worst | `make test` (`unit_linear`) |
 | Gram and Cholesky results against the reference model, 217 channels | bit-exact | bit-exact | `make test` (`unit_gram_chol_exact`) |
 | engine against fixed-point exhaustive ML and clipped max-log with no cap | equal | equal | `make test` (`unit_tse_big`) |
-| RTL line and branch coverage over the regression and unit benches | at least 90 % | 97.6 % of lines and 95.7 % of branches before exclusions; 99.5 % and 99.3 % after 74 excluded points, each with its reason; 68 of 68 cover points hit | `make coverage` |
+| starts that wait in the engine's hand-off register behind a refused result record, with every vector bit-exact | a directed case that makes it happen many times | 75 in the engine bench's two wait cases (against 1 in 354 starts before); 60 a run at the top level with the testbench stalling the result path (the case fails below 40) | `make test` (`unit_tse`, `top_corner_result_fifo_full`) |
+| RTL line and branch coverage over the regression and unit benches | at least 90 % | 97.6 % of lines and 95.8 % of branches before exclusions; 99.5 % and 99.3 % after 74 excluded points, each with its reason; 69 of 69 cover points hit | `make coverage` |
 | proofs of the dispatcher, ledger and reorder buffer (4-entry buffer, 2 engines) | pass | safety and progress pass bounded at 16 cycles and every cover is reached within 13 (`make formal`, 390 s on one core); safety proved unbounded by k-induction (`make formal-induction`, 826 s) | `make formal`, `make formal-induction` |
 | one-line RTL faults | every row killed, proved or one of two waivers | 22 killed, 6 proved, 2 waived, 2 removed, none open; the proof method caught 4 of 4 control faults | `make mutants` |
-| CI run time, `.ci/run` on a clean clone with an empty HOME | at most 70 minutes on two cores (`taskset -c 0,1`), about 30 on eight | two cores: 2,761 s (test 1,593, coverage 168, mutants 997, with formal 1,001 and lint 279 beside them); 8 cores: 1,066 s (test 785, coverage 77, mutants 201, formal 562 beside them) | `.ci/run` |
-| whole block at the ASAP7 slow corner, 3.0 ns | no negative slack | 3,750,572 cells (the twelve engines 2,959,464); worst setup slack +11 ps by the layout estimate (dispatcher's ledger); -506 ps by netlist timing (engine), which is pessimistic | `make synth` |
-| unit layouts, WC and BC corners, 3.0 ns, one engine and every other unit at full size | every net routed, no DRC, no negative slack, routed netlist equal to RTL | 11 of 11 units pass every check; worst WC setup slack +27.4 ps (`kur_dispatch`), worst hold slack +13.6 ps (the engine, BC); the MAC array (432,756 cells) +126.5 ps, the engine (290,843 cells) +202.4 ps at WC; figures and the RTL of each layout in `syn/README.rst` | `make pnr` (`make pnr-<unit>`) |
+| CI run time, `.ci/run` on a clean clone with an empty HOME | at most 70 minutes on two cores (`taskset -c 0,1`), about 30 on eight | measured before the crossing constraints and the new cases: two cores: 2,761 s (test 1,593, coverage 168, mutants 997, with formal 1,001 and lint 279 beside them); 8 cores: 1,066 s (test 785, coverage 77, mutants 201, formal 562 beside them) | `.ci/run` |
+| whole block at the ASAP7 slow corner, 3.0 ns | no negative slack | 3,743,832 cells (the twelve engines 2,952,756); worst setup slack +11 ps by the layout estimate (dispatcher's ledger); -454 ps by netlist timing (Gram and Cholesky unit), which is pessimistic | `make synth` |
+| unit layouts, WC and BC corners, 3.0 ns, one engine and every other unit at full size, each against the crossing budgets of `syn/crossings.tcl` | every net routed, no DRC, no negative slack, routed netlist equal to RTL | 10 of 11 units pass every check; the engine (290,975 cells) misses setup at WC by 66.8 ps (see known issues), and passes every other check; worst passing WC setup slack +18.1 ps (`kur_gram_chol`), worst hold slack +13.7 ps (the engine, BC); figures and the revision of each layout in `syn/README.rst` | `make pnr` (`make pnr-<unit>`) |
 | block netlist with two engines, `ul_smoke` from random state | egress bit-exact | 33 of 33 checks, egress bit-exact | `make gate-top GATE_SIZE=reduced` |
 | block netlist from unknown state, full size and with two engines | every control output known after reset | 72 of 72 checks on each; 72 of 72 fail on each with the reset held off | `make gate-reset`, `make gate-reset GATE_SIZE=reduced` |
 
@@ -129,21 +130,46 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
 - The whole block meets 3.0 ns by the layout estimate of `make synth` with
   11 ps to spare. Earlier runs missed by 30 to 60 ps, each time in another
   unit, so the margin is thin. By netlist timing (ideal clock, wires from
-  the area) the engine shows paths of -506 ps. Every unit laid out alone
-  meets the clock at both corners.
+  the area) the Gram and Cholesky unit shows paths of -454 ps.
 - Gate-level simulation of the top-level case ran on a netlist of the block
   with two engines (`make synth-reduced`). That case on the
   1.28-million-cell netlist took 21 minutes and 11.2 GB, and at the ratio
   seen in the reset check the full netlist would need about 28 GB, more
   than the 23 GB machine has. The reset check from unknown state ran on the
   full netlist as well.
-- A start that waits in the engine's hand-off register, because the
-  announced path's record was refused, is rare in the tests (once in 354
-  starts of `unit_tse`), and no case aims at it.
-- Synthesis records 6,883 register bits that came out constant (557 in each
-  engine, 199 in the other units). Each has a reset, or is loaded on every
-  clock, or is read only after a write (`syn/README.rst`, Constant
-  registers). This was found by reading the RTL, not proved.
+- Starts that wait in the engine's hand-off register, because the
+  announced path's record was refused, stay rare at the top level (0 to 3 a
+  run) unless the testbench stalls the result path. The soft-output unit
+  never lowers its ready, and its rate equals or exceeds the solver's, so
+  only the result arbiter's share of twelve engines fills a result FIFO.
+  `top_corner_result_fifo_full` therefore closes the path between the
+  dispatcher and the soft-output unit for 250 of every 401 cycles, and the
+  engine bench holds its result port. Its count of 60 comes from one seed
+  and can move with any change to the engines' timing, which the case's
+  minimum of 40 would show.
+- In the engine bench, a result port held closed in a pattern whose period
+  is a multiple of six (40 of every 42 cycles) reopened on the same path
+  turns every time, and one path's record waited about 4,400 cycles while
+  128 other vectors went through. The bench's generator refuses such
+  periods. In the block this would show as a long reorder slot hold, not as
+  a wrong result (reasoned, not run), and whether the result arbiter's
+  grants can fall into such a pattern under load was not measured.
+- Synthesis records 126 register bits that came out constant (`make
+  synth`), none of them in the engines. `syn/constant_registers.rst` lists
+  each with its reason, from the register record. The 65 bits of the Gram
+  and Cholesky unit could be narrowed in the same way as the engine's and
+  have not been.
+- The engine misses setup at WC by 66.8 ps when laid out against the
+  crossing budgets (`make pnr-kur_tse`), on `start_i` into its hand-off
+  register and `res_ready_i` into its result FIFO. Hold repair puts some
+  380 ps of buffers on each far input, because the minimum input delay of
+  100 ps lies far below the engine's own clock tree. Two attempts were made
+  (`syn/README.rst`, Layout), and the second moved the miss to the result
+  port and made the dispatcher miss too. The same RTL met the constraints
+  of release 1.0.
+- The layouts rerun here were not followed by the gate-level runs
+  (`make gate-reset`, `make gate-top`), whose figures are those of the
+  release 1.0 netlist.
 - Searches with no cap at 4-layer 16-QAM and 3 dB run at about 73 cycles a
   vector against 13.6 from the engines' node rate alone. No rate is
   specified for uncapped searches. The likely cause, not measured, is the
