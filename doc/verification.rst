@@ -1159,7 +1159,7 @@ Results
 ~~~~~~~
 
 The figures come from ``make coverage JOBS=2`` after ``make test JOBS=2``
-on 8 shared cores (155 checks, all passing). They take the data of 76
+on 8 shared cores (157 checks, all passing). They take the data of 77
 top-level runs of the regression and of the 9 unit benches. The step took
 418 s and 774 s of processor time with the unit benches built from scratch,
 nearly all of it in those builds, and 25 s once they were built.
@@ -1179,13 +1179,13 @@ against 24 s, 34 s against 21 s and 55 s against 36 s).
      - Lines
      - Branches
    * - RTL after exclusions
-     - 3,141 of 3,157 (99.5%)
+     - 3,137 of 3,153 (99.5%)
      - 1,234 of 1,243 (99.3%)
    * - RTL without exclusions
-     - 3,145 of 3,221 (97.6%)
-     - 1,261 of 1,317 (95.7%)
+     - 3,141 of 3,217 (97.6%)
+     - 1,262 of 1,317 (95.8%)
    * - cover points
-     - 68 of 68 hit
+     - 69 of 69 hit
      -
 
 Every RTL file reaches 90 percent of its lines. Only ``kur_tse_ctx.sv`` stays
