@@ -54,6 +54,15 @@ context, both in tree order.
    * - ``cap``
      - 1 to 65535
      - ``start_i.cap``
+   * - ``La[i]``
+     - signed 8-bit
+     - byte i of ``start_i.la`` (a priori jobs)
+   * - ``Amax``
+     - 0 to 127
+     - ``start_i.a_max`` (a priori jobs)
+   * - ``Wp``
+     - unsigned Q8.24
+     - ``bcast_i.prior_w`` (every beat of a context repeats it)
 
 Entries of ``bcast_i.r`` at or below the beat's level other than the
 diagonal, the imaginary part of the diagonal and ``bcast_i.w`` are not used by
@@ -127,10 +136,14 @@ and 256-QAM layers, every metric difference inside the clip window lies
 within 0.31 LLR LSB (at 4 LSB per nat) of the floating-point one, against a
 limit of 1 LSB (``make model-selftest``, seed 1).
 
-Metrics are 40-bit unsigned integers (Q24.16). A cost is below ``2^35`` and
-a metric below ``2^39`` for any input, so metrics are exact and never
-saturate. The value ``2^40 - 1`` stands for an infinite radius or a missing
-metric.
+In a job with a priori LLRs each child also carries the penalty of its bits
+(`A priori LLRs`_), and the costs above are then its distance part.
+
+Metrics are 40-bit unsigned integers (Q24.16). A cost is below ``2^35``, the
+penalties of a whole vector add up to less than ``2^30``, and a metric is
+below ``2^39 + 2^30`` for any input, so metrics are exact and never saturate.
+The value ``2^40 - 1`` stands for an infinite radius or a missing metric, and
+it stays infinite when anything is added to it.
 
 One-dimensional order
 ---------------------
@@ -171,6 +184,57 @@ smallest i. Visiting it increments ``p[i]``. A level with no corner left is
 exhausted. The first child of a new parent is therefore ``(0, 0)``, the
 nearest symbol. At 256-QAM up to 16 corners compete.
 
+A priori LLRs
+-------------
+
+A job whose descriptor sets the a priori flag (``job_i.prior``) hands every
+vector to the engine with one a priori LLR per bit. The engine turns them
+into penalties, so that every metric stays non-negative and grows down the
+tree and sphere pruning stays exact. In a job without the flag every penalty
+is zero and ``Wa`` below is zero, and everything in this chapter reduces to
+the plain search.
+
+``start_i.la`` holds the LLRs in the layout of the a priori port
+(:doc:`interface`): byte i is bit i of the vector in original layer order,
+the bits of a symbol most significant first, and a positive value means
+that the bit is more likely 0. The bit at position t of the symbol of tree
+level l is byte ``o(perm[l]) + t``, where ``o(k)`` is the sum of the bits per
+symbol of the original layers below k and ``perm[l]`` is the level's layer
+(``bcast_i.layer``). A byte of -128 is read as -127, so ``a = |La|`` lies in
+0 to 127.
+
+The penalty of bit j is
+
+``pi[j] = min(rnd(a[j] * Wp, 8), 2^24 - 1)``
+
+in the metric format Q.16, where ``rnd`` is the rounding of
+:doc:`preprocessing`. Because ``Wp`` is the context's weight, ``pi[j]`` is
+``|La[j]|`` converted back to metric units. A value x of bit j disagrees with
+its a priori LLR when ``La[j] > 0`` and x = 1, or ``La[j] < 0`` and x = 0. An
+LLR of 0 never disagrees. The penalty of a PAM index k of one dimension,
+``P(k)``, is the sum of ``pi[j]`` over the bits j of that dimension whose Gray
+bit in k disagrees. Because Gray-coded square QAM splits a symbol's bits
+between I and Q, the penalty of a symbol is ``P_I(k_I) + P_Q(k_Q)``.
+
+The full metric of a child ``(x_I, x_Q)`` of a node with metric ``m`` is
+``m + c(A_I, x_I) + c(A_Q, x_Q) + P_I(k_I) + P_Q(k_Q)``, and its
+distance-only metric leaves out the two penalties. The metric of a node, the
+``m`` of its children, and every leaf, tuple and counter metric below are
+full metrics. Children are still enumerated in the order of their costs
+alone, which `Two-dimensional order`_ defines. The distance-only metric is a
+lower bound of the full metric of the child and of every later child of the
+same parent, so it decides when a level ends, and the full metric decides
+whether the child is visited.
+
+The extrinsic widening of a vector is
+
+``Wa = min(rnd(Amax * Wp, 8), 2^24 - 1)``
+
+when the job returns extrinsic LLRs (``job_i.posterior`` clear), and zero
+when it returns posterior LLRs and in jobs without the flag. ``Amax`` is the
+largest ``a[j]`` of the vector, so ``Wa`` is at least every ``pi[j]``. The
+clip distance of the vector is ``C' = C + Wa``.
+
 Search
 ------
 
@@ -178,7 +242,7 @@ A path holds, for one vector:
 
 * the residuals ``Res`` and the visited symbol of each level;
 * for each level l from 1 to ``N - 1``: whether it is active, its staircase
-  and its next child with that child's metric;
+  and its next child with that child's distance-only and full metrics;
 * the tuple, a sorted list of at most T leaf metrics;
 * the hypothesis metric ``H`` and bits, or none;
 * for every bit j, the counter metric ``L[j]``, or none;
@@ -201,29 +265,52 @@ Each later step of the path does the following, in this order.
 
 1. End the path if the node count equals the cap, or if ``abort_i`` was seen.
 2. Select the smallest level l from 1 to ``N - 1`` that is active and whose
-   next child has a metric strictly below ``Rad``. If there is none, the
-   search is complete and the path ends. Level 0 is never selected.
-3. Visit the next child of level l. Count one node. Record its symbol as
-   ``X[l]`` and its metric as ``m``. Advance the staircase of level l, which
-   gives the level's new next child, or exhausts it.
-4. Compute ``Res[l][k]`` for every ``k < l``.
-5. If ``l >= 2``, activate level ``l - 1`` with parent metric ``m`` and
+   next child has a distance-only metric strictly below ``Rad``. If there is
+   none, the search is complete and the path ends. Level 0 is never
+   selected.
+3. Take the next child of level l. Count one node. Advance the staircase of
+   level l, which gives the level's new next child, or exhausts it.
+4. If the child's full metric is at or above ``Rad``, the child is skipped
+   and the step ends here. Every other level, the residuals, the tuple, the
+   counters and ``Rad`` stay as they are.
+5. Otherwise the child is visited. Record its symbol as ``X[l]`` and its
+   full metric as ``m``, and compute ``Res[l][k]`` for every ``k < l``.
+6. If ``l >= 2``, activate level ``l - 1`` with parent metric ``m`` and
    ``A = Res[l][l - 1]``, and make every level below ``l - 1`` inactive. If
    ``l = 1``, resolve the leaf level with parent metric ``m`` and
    ``A = Res[1][0]``.
-6. Update the radius.
+7. Update the radius.
+
+A skip can only happen in a job with a priori LLRs, because without
+penalties the full metric equals the distance-only metric. It is a step and
+counts against the cap. The first descent never skips, because ``Rad`` is
+infinite until the first leaf.
 
 Leaf resolution
 ~~~~~~~~~~~~~~~
 
-The leaf level is resolved whole, I and Q separately. With ``k0`` and side
-per dimension from ``A``:
+The leaf level is resolved whole, I and Q separately. Each index k of a
+dimension has the leaf cost ``F(k) = c(A, x_k) + P(k)`` and the rank of
+`One-dimensional order`_ from ``k0`` and the side of that dimension. Per
+dimension:
 
-* the nearest leaf n has indices ``(k0_I, k0_Q)`` and metric
-  ``mn = m + cI(k0_I) + cQ(k0_Q)``;
-* for each I bit b, the counter leaf of b has indices ``(f_I(b), k0_Q)`` and
-  metric ``m + cI(f_I(b)) + cQ(k0_Q)``, and likewise for each Q bit with
-  ``(k0_I, f_Q(b))``. Call this metric ``mc[j]`` for leaf bit j.
+* the nearest index ``k*`` is the index with the smallest ``F``, and among
+  equal values the one with the smallest rank;
+* for each bit b of the dimension, the flipped index ``kf(b)`` is the index
+  with the smallest ``F`` among those whose Gray bit b differs from that of
+  ``k*``, and among equal values the one with the smallest rank.
+
+Then:
+
+* the nearest leaf n has indices ``(k*_I, k*_Q)`` and metric
+  ``mn = m + F_I(k*_I) + F_Q(k*_Q)``;
+* for each I bit b, the counter leaf of b has indices ``(kf_I(b), k*_Q)`` and
+  metric ``m + F_I(kf_I(b)) + F_Q(k*_Q)``, and likewise for each Q bit with
+  ``(k*_I, kf_Q(b))``. Call this metric ``mc[j]`` for leaf bit j.
+
+Without penalties the cost never decreases with the rank, so ``k*`` is
+``k0`` and ``kf(b)`` is the table's flipped index ``f(b)``. With penalties
+every index of the dimension is evaluated, 16 at 256-QAM.
 
 The bits of n are the bits of the visited symbols of levels ``N - 1`` to 1
 and the bits of n at level 0. The hypothesis and counters are then updated,
@@ -258,16 +345,16 @@ Radius
 
 At the end of every visiting step the path sets
 
-* ``Rclip = H + C`` (infinite without a hypothesis);
-* ``Rtuple`` = the largest tuple entry when the tuple holds T entries,
-  infinite otherwise;
+* ``Rclip = H + C'`` (infinite without a hypothesis);
+* ``Rtuple`` = the largest tuple entry plus ``Wa`` when the tuple holds T
+  entries, infinite otherwise;
 * ``Rad = min(Rtuple, Rclip)`` when T is below 16.
 
 With T = 16 the tuple radius alone can prune a counter-hypothesis whose
 difference lies inside the clip. The radius then also keeps every node that
 is below ``Rclip`` and below at least one bit's counter metric:
 
-* ``Rcount = max over the vector's bits j of min(L[j], H + C)``, taken over
+* ``Rcount = max over the vector's bits j of min(L[j], H + C')``, taken over
   ``H`` and ``L`` as they stood at the start of the step, and infinite if
   there was no hypothesis then;
 * ``Rad = max(min(Rtuple, Rclip), min(Rcount, Rclip))`` when T is 16.
@@ -275,6 +362,14 @@ is below ``Rclip`` and below at least one bit's counter metric:
 Using the values from the start of the step keeps the 64-bit maximum off the
 step's critical path. That value is never smaller than the current one, so
 it can only add nodes, and ``Rad`` still never grows.
+
+The widening by ``Wa`` serves extrinsic output. A counter-hypothesis of a bit
+that agrees with its a priori LLR lies at least that bit's penalty above the
+hypothesis, and its extrinsic LLR takes the penalty off again. Without the
+widening such a counter would fall outside the radius, and the bit's
+extrinsic LLR would come out clipped where the exact value is small.
+Posterior output has no use for it, so it keeps the plain radius and spends
+no nodes on it.
 
 End of a path
 ~~~~~~~~~~~~~
@@ -284,12 +379,13 @@ the node count reaches the cap, or at its next step after ``abort_i`` is
 seen. The nodes used is the node count, which never exceeds the cap. Because
 the base budget is at least N, every vector that is not aborted reaches a
 leaf. An aborted path that has no hypothesis yet returns a record with
-``has_counter`` set and ``diff`` zero on every bit, which gives zero LLRs.
+``empty`` set, ``has_counter`` set and ``diff`` zero on every bit, which
+gives zero LLRs in every output mode.
 An aborted path that has a hypothesis returns its current hypothesis and
 counters. The step at which the abort is seen depends on engine timing, so
 an aborted record is not bit-exact against a model by itself. It is exact
 given its node count: the record equals the one the same search holds after
-that many visiting steps (for ``N = 1``, after the start).
+that many steps (for ``N = 1``, after the start).
 
 Result record
 -------------
@@ -312,12 +408,14 @@ entry ``j mod 16`` of beat ``j div 16``.
      - nodes used, on every beat
    * - ``first``, ``last``
      - set on the first and the last beat
+   * - ``empty``
+     - set on every beat of a record whose path ended with no leaf
    * - ``hyp[e]``
      - the hypothesis bit
    * - ``has_counter[e]``
      - set when ``L[j]`` exists
    * - ``diff[e]``
-     - ``min(L[j] - H, C)``, Q8.16 in DiffW bits
+     - ``min(L[j] - H, C')``, Q9.16 in 25 bits (``DiffW``)
 
 Entries at or above B are zero. The soft-output unit restores the original
 layer order from the context (:doc:`dispatch`).
@@ -328,13 +426,15 @@ Invariants
 These hold for every vector that is not aborted:
 
 * With no cap (cap 65535 and the search complete before it), H equals the
-  smallest leaf metric over all ``M^2`` symbols per level (exhaustive ML in
-  the metric above), and the hypothesis bits are those of that leaf whenever
-  it is unique.
+  smallest full leaf metric over all ``M^2`` symbols per level (exhaustive
+  ML in the metric above, and exhaustive MAP in a job with a priori LLRs),
+  and the hypothesis bits are those of that leaf whenever it is unique.
 * With T = 16 and no cap, for every bit j the value
-  ``has_counter ? diff : C`` equals ``min(C, Lex[j] - H)``, where ``Lex[j]``
-  is the smallest leaf metric over all leaves whose bit j differs from the
-  hypothesis (exhaustive clipped max-log).
+  ``has_counter ? diff : C'`` equals ``min(C', Lex[j] - H)``, where ``Lex[j]``
+  is the smallest full leaf metric over all leaves whose bit j differs from
+  the hypothesis (exhaustive clipped max-log).
+* With every a priori LLR zero, every record equals that of the same vector
+  in a job without the flag.
 * The tuple is sorted, ``Rad`` never grows, and no node whose metric is
   below ``Rad`` when its level is considered is ever skipped, because the
   order of children within a level is exact.
@@ -356,7 +456,8 @@ Engine interface
      - clock and active-low asynchronous reset
    * - ``job_i``
      - in
-     - job constants (``layers``, ``tuple``), registered in the engine, so
+     - job constants (``layers``, ``tuple``, ``prior``, ``posterior``),
+       registered in the engine, so
        they must be set at least one cycle before the job's first hand-off
        and held until the engine is idle
    * - ``abort_i``
@@ -367,7 +468,8 @@ Engine interface
      - context broadcast, one beat per level
    * - ``start_valid_i``, ``start_ready_o``, ``start_i``
      - in, out, in
-     - vector hand-off
+     - vector hand-off, with the vector's a priori LLRs and ``Amax`` (zero
+       in jobs without the flag)
    * - ``res_valid_o``, ``res_ready_i``, ``res_o``
      - out, in, out
      - result beats

@@ -170,35 +170,59 @@ The unit accepts one result beat per cycle (16 LLRs) and never stalls:
 LLR of one bit
 ~~~~~~~~~~~~~~
 
-For each bit of the record, with ``d`` its unsigned 24-bit ``diff`` entry
+For each bit of the record, with ``d`` its unsigned 25-bit ``diff`` entry
 taken as an integer (the counter-hypothesis metric minus the hypothesis
-metric, in units of 2^-16), ``h`` its ``hyp`` bit, ``m`` and ``e`` the
-mantissa ``scale_mant`` and signed exponent ``scale_exp`` of the vector's
-context, and ``clip`` the job's ``llr_clip``:
+metric, in units of 2^-16), ``m`` and ``e`` the mantissa ``scale_mant`` and
+signed exponent ``scale_exp`` of the vector's context, and ``clip`` the
+job's ``llr_clip``, the posterior magnitude is
+
+``D = floor(d * m * 2^(e - 31) + 1/2)``
+
+and the sign ``g`` is +1 when the bit's ``hyp`` is 0 and -1 when it is 1. The
+LLR is then:
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 34 66
 
    * - Case
      - LLR
-   * - ``has_counter`` set
-     - magnitude ``min(clip, floor(d * m * 2^(e - 31) + 1/2))``
+   * - ``empty`` set
+     - 0
    * - ``has_counter`` clear
-     - magnitude ``clip``
-   * - sign
-     - ``+magnitude`` when ``h`` is 0, ``-magnitude`` when ``h`` is 1
+     - ``g * clip``
+   * - job without a priori LLRs, or posterior output
+     - ``g * min(clip, D)``
+   * - extrinsic output
+     - ``max(-clip, min(clip, g * D - La))``
 
-The value ``d * m * 2^(e - 31)`` is the metric difference ``d * 2^-16``
-times the context scale ``s = m * 2^(e - 15)`` of :doc:`preprocessing`. It is
-exact before rounding, and the rounding is to nearest with halves rounded up,
-which for these non-negative values is also away from zero. A positive LLR
-means the bit is more likely 0. Because ``clip`` is at most 127, the result
-always fits the 8-bit signed LLR and the 8-bit saturation never changes it.
+``La`` is the bit's a priori LLR, with -128 read as -127. The value
+``d * m * 2^(e - 31)`` is the metric difference ``d * 2^-16`` times the
+context scale ``s = m * 2^(e - 15)`` of :doc:`preprocessing`. It is exact
+before rounding, and the rounding is to nearest with halves rounded up, which
+for these non-negative values is also away from zero. A positive LLR means
+the bit is more likely 0. Because ``clip`` is at most 127, every result fits
+the 8-bit signed LLR and the 8-bit saturation never changes it. A ``D`` of
+254 or more gives ``g * clip`` in every case, so ``D`` can be held in 8 bits
+saturated at 255.
+
+``g * D`` is the posterior LLR of the bit, and the extrinsic LLR takes the a
+priori LLR off it. With a zero ``La`` both outputs equal the LLR of a job
+without the flag. A bit with no counter-hypothesis gets the clipped value
+with the sign of its hypothesis in both output modes, because its exact
+value lies beyond the clip.
 
 A vector whose search ended with no leaf (after an abort) is sent by the
-engine with ``has_counter`` set and ``diff`` zero on every bit, which gives
-all-zero LLRs.
+engine with ``empty`` set, which gives all-zero LLRs in every mode.
+
+A priori LLRs of a vector
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In a job with a priori LLRs the unit reads the vector's LLRs from the slot
+store at the record's ``slot``. They are in original layer order, the order of
+the output row, so byte i of the store row belongs to output byte i. In a job
+without the flag it uses zero and never reads the store, whose rows are
+unknown after reset.
 
 Layer order
 ~~~~~~~~~~~

@@ -6,8 +6,8 @@ factor that the solver and the tuple-search engines use. For every channel it
 reads the A rows of H from the context's H store, forms the scaled and
 regularized Gram matrix, picks a block exponent, factorizes the normalized
 matrix with symmetric pivoting and publishes one broadcast beat per tree
-level. At the start of a job it also derives the job's LLR scale and
-sphere-clip distance. Every step below is defined on integers, so you can
+level. At the start of a job it also derives the job's LLR scale,
+sphere-clip distance and a priori weight. Every step below is defined on integers, so you can
 write a bit-exact model from this page alone.
 
 Notation
@@ -355,10 +355,13 @@ Either operand of fmul being zero gives zero. With these:
    inv_n0 = fmul(frsqrt(n), frsqrt(n))
    s_job  = fmul(inv_n0, l)                   (llr_scale / N0)
    inv_l  = fmul(frsqrt(l), frsqrt(l))
-   c_job  = fmul(fmul(n, inv_l), flt(llr_clip, 0))   (clip * N0 / llr_scale)
+   w_job  = fmul(n, inv_l)                    (N0 / llr_scale)
+   c_job  = fmul(w_job, flt(llr_clip, 0))     (clip * N0 / llr_scale)
 
-If ``n0`` or ``llr_scale`` is zero, both ``s_job`` and ``c_job`` are zero.
-``c_job`` is in unnormalized metric units (squared sample LSB). The unit
+If ``n0`` or ``llr_scale`` is zero, ``s_job``, ``w_job`` and ``c_job`` are
+zero. ``w_job`` and ``c_job`` are in unnormalized metric units (squared
+sample LSB). ``w_job`` is the a priori weight, the metric distance that one
+LLR LSB stands for, so that ``w_job * s_job = 1`` up to rounding. The unit
 takes no channel while the job constants are being computed.
 
 Each published context then carries the values of its own channel, in
@@ -370,9 +373,14 @@ R gives ``LLR = Delta * s``:
    scale_mant = s_job.m
    scale_exp  = sat(s_job.x + 2 exp, -128, 127)      s = scale_mant * 2^(scale_exp - 15)
    clip_dist  = sat(rnd(c_job.m, -(c_job.x + 1 - 2 exp)), 0, 2^24 - 1)
+   prior_w    = sat(rnd(w_job.m, -(w_job.x + 9 - 2 exp)), 0, 2^32 - 1)
 
-``clip_dist`` is ``c_job * 2^(-2 exp)`` in Q8.16. A zero ``s_job`` gives
-``scale_mant = 0`` and ``scale_exp = 0``.
+``clip_dist`` is ``c_job * 2^(-2 exp)`` in Q8.16 and ``prior_w`` is
+``w_job * 2^(-2 exp)`` in Q8.24. A zero ``s_job`` gives ``scale_mant = 0``
+and ``scale_exp = 0``. Note that the block exponent moves ``prior_w`` the
+same way as ``clip_dist`` and the opposite way to the scale, so the product
+of a context's weight and scale stays 1 on every channel. Every job computes
+``prior_w``, and only a priori jobs use it (:doc:`detection`).
 
 Publication
 -----------
@@ -401,7 +409,7 @@ cycle, for levels 0 to N-1 in that order, with ``last`` set on level N-1.
      - ``perm[t]`` and its modulation from the job (QPSK in downlink)
    * - ``block_exp``
      - ``exp``
-   * - ``scale_mant``, ``scale_exp``, ``clip_dist``
+   * - ``scale_mant``, ``scale_exp``, ``clip_dist``, ``prior_w``
      - see `Job constants`_
    * - ``beta``
      - the job's ``beta``, unchanged
