@@ -6,7 +6,9 @@ downlink layer symbols into antenna samples. Software describes each piece
 of work as a job in a descriptor ring in memory. The block fetches the
 descriptor, reads the channel matrices it names through its AXI4 master,
 takes the job's vectors from the ingress stream, sends the results to the
-egress stream and writes a completion record back to memory.
+egress stream and writes a completion record back to memory. An uplink job
+can also take a priori LLRs of its bits from a second input stream, as a
+channel decoder returns them, and then emits extrinsic or posterior LLRs.
 
 This chapter covers everything seen at the ports: signals, reset, registers,
 memory structures, stream formats, errors and the outcome of events that meet
@@ -22,15 +24,16 @@ synchronized inside the block, so the block leaves reset on the second rising
 edge of ``clk_i`` after ``rst_ni`` rises.
 
 While the block is in reset, no port accepts or starts a transfer: ``pready``,
-``s_axis`` TREADY, every AXI VALID and READY, ``m_axis`` TVALID and ``irq_o``
-are low. An APB access that starts in the first cycle after ``rst_ni`` rises
-is held with wait states until the block has left reset and then completes
-normally.
+``s_axis`` TREADY, ``s_axis_prior`` TREADY, every AXI VALID and READY,
+``m_axis`` TVALID and ``irq_o`` are low. An APB access that starts in the
+first cycle after ``rst_ni`` rises is held with wait states until the block
+has left reset and then completes normally.
 
-A reset discards every job, register value and buffered beat. Because all
-ports share one clock domain, the AXI interconnect and both stream peers must
-be reset together with the block. No AXI response or stream beat issued
-before the reset may reach the block after it.
+A reset discards every job, register value and buffered beat, including the
+contents of the a priori FIFO and a partly received a priori vector. Because
+all ports share one clock domain, the AXI interconnect and the three stream
+peers must be reset together with the block. No AXI response or stream beat
+issued before the reset may reach the block after it.
 
 Ports
 -----
@@ -72,6 +75,12 @@ parameters of ``kur_top`` with the defaults in ``kur_pkg``.
    * - ``s_axis_rsp_o``
      - out
      - ingress TREADY
+   * - ``s_axis_prior_req_i``
+     - in
+     - a priori TVALID, TDATA[255:0], TLAST, TUSER[8:0]
+   * - ``s_axis_prior_rsp_o``
+     - out
+     - a priori TREADY
    * - ``m_axis_req_o``
      - out
      - egress TVALID, TDATA[255:0], TKEEP[31:0], TLAST, TUSER[0]
@@ -323,7 +332,10 @@ checked and used in uplink jobs only, DL in downlink jobs only.
      - 7:0
      - ``flags``
      - both
-     - bit 0: direction (0 uplink, 1 downlink); bits 7:1 must be zero
+     - bit 0: direction (0 uplink, 1 downlink); bit 1: ``prior``, the job
+       takes an a priori frame (uplink only); bit 2: ``posterior``, output
+       select (0 extrinsic, 1 posterior), set only with bit 1; bits 7:3 must
+       be zero
    * - 0x03
      - 7:0
      - ``layers``
@@ -425,7 +437,11 @@ checked and used in uplink jobs only, DL in downlink jobs only.
      - 16 bytes, must be zero
 
 A descriptor that breaks any rule of this table is malformed. Fields marked
-for the other direction are not checked.
+for the other direction are not checked. A downlink descriptor with bit 1
+or bit 2 of ``flags`` set is malformed, because ``flags`` is checked in both
+directions. A valid uplink descriptor has non-zero ``n0`` and
+``llr_scale``, so the a priori weight of :doc:`preprocessing` is always
+defined.
 
 Channel matrices
 ~~~~~~~~~~~~~~~~
@@ -470,13 +486,13 @@ advances ``CPL_HEAD``, and no further job starts meanwhile.
    * - 0x07
      - 7:0
      - ``flags``
-     - bit 0: direction from the descriptor, or 0 if the descriptor could
-       not be read
+     - bits 2:0 of the descriptor's ``flags`` (direction, ``prior``,
+       ``posterior``), or 0 if the descriptor could not be read
    * - 0x08
      - 31:0
      - ``fault``
      - channel index for channel read and pivot errors, stop position for
-       stream errors, zero otherwise
+       stream and a priori errors, zero otherwise
    * - 0x0C
      - 31:0
      - ``emitted``
@@ -564,6 +580,77 @@ vector. Any other job ends its frame after its last emitted vector with one
 extra beat that has TUSER set, TLAST set, TDATA zero and TKEEP all ones. A
 job that emits no vector sends only that beat.
 
+A priori stream
+~~~~~~~~~~~~~~~
+
+A job whose descriptor sets ``prior`` takes an a priori LLR ``L_A`` for every
+bit of every vector from ``s_axis_prior`` and uses it in the search of
+:doc:`detection`. Its egress carries extrinsic LLRs (the detector's LLR less
+``L_A``) when ``posterior`` is clear and posterior LLRs when it is set, as
+:doc:`dispatch` defines them. The results of a job without ``prior`` do not
+depend on this stream.
+
+``L_A`` is a signed byte in the sign convention and unit of the egress LLRs
+(positive when the bit is more likely 0, ``llr_scale`` LSBs per natural-log
+unit). The value -128 is read as -127. A vector has the layout of an uplink
+egress vector: B bytes, one per bit in original layer order with the bits of
+each symbol in the order of :doc:`detection`, sent as ``ceil(B/32)`` beats
+(one or two), with byte i in TDATA bits ``[8m+7:8m]`` of beat ``i div 32``
+and ``m = i mod 32``. Bytes at or above B are ignored. Each vector starts on
+a new beat, and a job's frame is ``vectors`` vectors in order.
+
+A frame is marked as on the ingress. Its first beat carries the start
+marker in TUSER[8] and the low 8 bits of the job's sequence number in
+TUSER[7:0], its last beat carries TLAST, and TUSER must be zero on every
+other beat. A job whose descriptor was read with ``prior`` set owns exactly
+one a priori frame, even when the descriptor is malformed. Other jobs,
+including one whose descriptor could not be read, own none.
+
+TREADY is low while the block is in reset, while no job is active and while
+the a priori FIFO below has no room. An active job drops from the head of the
+stream, with ``d = (job sequence - marker tag) mod 256``:
+
+- a beat that is not a start marker, which is the tail of an earlier frame;
+- a frame whose marker has 1 <= d <= 127, which belongs to an earlier job, up
+  to the next start marker;
+- in a job without ``prior``, also a frame with d = 0.
+
+A marker with d >= 128 belongs to a later job and is left in place for it. A
+job without ``prior`` stops dropping there. Such a job does not wait for the
+stream or raise an error from it.
+
+A job with ``prior`` drops in the same way until it finds its frame, whose
+marker has d = 0, and takes it. If it finds a marker with d >= 128 first, its
+frame is missing, and the job ends with the prior tag error. Within the
+frame, TLAST on any beat before the job's last beat, TLAST on a beat that is
+not the last of its vector, or a start marker on any beat after the first is
+the prior short error. A vector whose last beat carries the early TLAST is
+whole and counts in the stop position, and a vector cut by TLAST or by a
+start marker does not. Such a marker is left in place for the next job. If
+the job's last beat arrives without TLAST, the job ends with the prior long
+error after its last vector, and the rest of that frame is dropped by the
+next job.
+
+Once the a priori of every vector below the job's kept stop position (see
+`Errors`_) has arrived, the job takes or drops no further beat, whichever
+error set that position. With a stop position of 0 it stops seeking at once.
+What is left of its frame is dropped by the next job.
+
+The block holds the a priori of up to 128 vectors of the active job in a
+FIFO, in vector order. A vector enters it when its last beat arrives and
+leaves it when the vector is handed off to a detection engine
+(:doc:`dispatch`). A beat of vector v is accepted only once vector
+``v - 128`` has been handed off, so the frame runs at most 128 vectors ahead
+of the hand-off, and TREADY stays low while the FIFO is full. Dropped beats
+need no room. At the end of a job the FIFO is emptied.
+
+Vector v of a job with ``prior`` is admitted only once its a priori is whole
+in the FIFO. A stalled a priori stream therefore stalls the job, which then
+ends only when it is aborted. Because each port stops accepting beats once
+its buffer is full, the two frames of a job must be sent side by side. A
+source that holds one frame back until the other is complete stalls the job
+in the same way.
+
 Jobs
 ----
 
@@ -579,7 +666,8 @@ A job proceeds as follows:
    received an error response, ends the job at once with its code.
 2. The block fetches channel matrices in channel order, preprocesses them
    and admits the job's vectors from the ingress frame in order. Vector v is
-   admitted once its channel's preprocessing is done.
+   admitted once its channel's preprocessing is done and, in a job with
+   ``prior``, once its a priori is whole in the a priori FIFO.
 3. Uplink vectors are detected and leave the egress in input order.
    Downlink vectors are precoded and leave in input order.
 4. When the frame's last beat has been accepted on the egress, every read issued
@@ -645,6 +733,19 @@ emitted in order.
      - aborted
      - the job was aborted
      - number of vectors admitted when the abort took effect
+   * - 9
+     - prior tag
+     - the job's a priori frame is missing (a later job's marker was found)
+     - 0
+   * - 10
+     - prior short
+     - early TLAST, TLAST inside a vector, or a start marker inside the a
+       priori frame
+     - number of vectors whose a priori arrived whole before the fault
+   * - 11
+     - prior long
+     - no TLAST on the last beat of the a priori frame
+     - ``vectors``
 
 A channel that fails is not used, and no vector of it or after it is
 admitted. A channel c whose first vector ``c*G`` lies past the kept stop
@@ -656,7 +757,15 @@ channel are still not admitted, and the job closes only once its
 preprocessing has ended. Its error replaces the kept code even when it is
 raised after the frame's error beat has been presented, because the frame
 ends with the error beat for every code above 0. Codes 1 and 2 are raised before any channel is
-fetched, so no channel is fetched after them. The completion code is
+fetched, so no channel is fetched after them.
+
+In the same way, while the kept code is 9 or 10, the job still takes its
+ingress frame up to the vector at the kept stop position and checks that
+vector's beats without admitting it, so that a stream tag or stream short
+error at that stop is raised and, having the lower code, replaces the kept
+code. The egress
+presents the frame's error beat only after this check, so that an abort can
+still end a job whose ingress frame does not arrive. The completion code is
 therefore a function of the stop positions and codes alone, whatever the
 order in which the errors are detected.
 
@@ -680,9 +789,25 @@ Only these errors can tie at one stop position:
      - channel c fails (3 or 4), and the abort takes effect while admission
        waits for channel c (8)
      - 3 or 4
+   * - 0
+     - the a priori frame is missing (9), and channel 0 fails (3 or 4), the
+       job's frame is missing (5) or short at 0 (6), or the abort takes
+       effect before vector 0 is admitted (8)
+     - 3, 4, 5, 6 or 8
+   * - k
+     - the a priori frame is short with k whole vectors (10), and channel c
+       fails with ``c*G = k`` (3 or 4), the job's frame is missing (5, with
+       k = 0) or short with k whole vectors (6), or the abort takes effect
+       with k vectors admitted (8)
+     - 3, 4, 5, 6 or 8
+   * - ``vectors``
+     - the a priori frame is long (11), and the job's frame is long (7) or
+       the abort takes effect after the last vector is admitted (8)
+     - 7 or 8
 
-Code 7 cannot tie with a channel error, because its stop position is the
-vector count, where no channel starts.
+Codes 7 and 11 cannot tie with a channel error, because their stop position
+is the vector count, where no channel starts. Every tie of a prior code is
+won by the other error.
 
 The completion record's ``emitted`` field is the number of vectors emitted.
 It equals the stop position except in a job in which an abort took effect,
@@ -738,6 +863,12 @@ Events in one cycle
    * - two error reports, or an error report and an abort that takes effect
      - the smaller stop position wins; on a tie, the lower code, as when the
        two are seen in different cycles
+   * - a priori beat presented in the first cycle after ``rst_ni`` rises, or
+       while no job is active
+     - the beat is not accepted (TREADY low) and waits for a job
+   * - abort write while admission waits for a vector's a priori
+     - the abort takes effect with that vector not admitted; the job takes
+       no further a priori beat, and the next job drops the rest of its frame
    * - ``DESC_TAIL`` write and a descriptor fetch decision
      - the decision uses the old tail; the new descriptors are fetched
        afterwards, none is skipped or fetched twice
