@@ -39,8 +39,8 @@ In each cycle in which the head can be handed off, the dispatcher asserts
 ``start_valid_o`` for exactly one engine whose ``start_ready_i`` is high,
 chosen round robin starting after the engine served last, and the transfer
 takes place in that cycle. ``start_o`` is shared by all engines and carries
-the vector's ``seq``, ``slot``, ``ctx``, ``cap`` and ``z``. At most one vector
-is handed off per cycle.
+the vector's ``seq``, ``slot``, ``ctx``, ``cap`` and ``z``, and its a priori
+(see `A priori LLRs`_). At most one vector is handed off per cycle.
 
 Note that ``start_valid_o`` is a grant: it depends combinationally on
 ``start_ready_i`` and is never raised towards an engine whose ready is low.
@@ -49,6 +49,53 @@ register and registers ``start_valid_o`` and ``start_o`` at its input. An
 engine raises its ready when one of its paths will be idle, or will end at
 its cap, in the cycle after the hand-off, and that path takes the vector from
 the engine's input register.
+
+A priori LLRs
+~~~~~~~~~~~~~
+
+In a job whose descriptor sets ``prior`` (:doc:`interface`), ``start_o``
+carries the vector's a priori LLRs for the search of :doc:`detection` in two
+fields:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 76
+
+   * - Field
+     - Bits
+     - Value
+   * - ``la``
+     - 512
+     - the vector's a priori LLRs in the layout of the a priori stream of
+       :doc:`interface` (original layer order), byte i in bits
+       ``[8i+7:8i]``, bytes at or above B zero
+   * - ``a_max``
+     - 7
+     - the largest ``|L_A|`` over the vector's B bytes, with -128 counted as
+       127
+
+B is the job's bytes per vector, as in `Reorder buffer and release`_. The
+dispatcher takes both fields from the head of the a priori FIFO of the prior
+unit (``kur_prior``) and pops it at the hand-off. The FIFO holds a vector's
+a priori from before its admission, and hand-off is in vector order, so the
+head always belongs to vector v and a hand-off never waits for it. In a job
+without ``prior`` both fields are zero, whatever the FIFO and the slot store
+hold.
+
+At the hand-off the dispatcher also writes ``la`` into row ``v mod D`` of the
+slot store, a 1R1W RAM of 128 rows of 512 bits placed beside the soft-output
+unit, which reads the row of a record's slot for the extrinsic output (see
+`Soft output`_). The store is not cleared, because every row is written at a
+hand-off before it is read.
+
+Neither the FIFO nor the slot store narrows the reorder window. A row of the
+slot store is written when its reorder slot is free and is read before the
+vector's reorder write, so it adds no wait. The FIFO frees vector v's entry
+at v's hand-off, and the a priori of vector ``v + 128`` needs that entry.
+The MAC array, the solver and the queue hold far fewer than 128 vectors
+between admission and hand-off, so the FIFO holds back admission only when
+the a priori stream is late, and not a vector that the reorder window would
+let through.
 
 Node-budget ledger
 ~~~~~~~~~~~~~~~~~~
