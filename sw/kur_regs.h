@@ -69,9 +69,14 @@
 #define KUR_CODE_STREAM_SHORT 6u
 #define KUR_CODE_STREAM_LONG 7u
 #define KUR_CODE_ABORTED 8u
+#define KUR_CODE_PRIOR_TAG 9u
+#define KUR_CODE_PRIOR_SHORT 10u
+#define KUR_CODE_PRIOR_LONG 11u
 
 /* Descriptor flags */
 #define KUR_DESC_FLAG_DOWNLINK (1u << 0)
+#define KUR_DESC_FLAG_PRIOR (1u << 1)
+#define KUR_DESC_FLAG_POSTERIOR (1u << 2)
 
 /* Modulation of layer k in the mods field */
 #define KUR_MOD_QPSK 0u
@@ -91,6 +96,8 @@
 
 /* Completion record flags */
 #define KUR_CPL_FLAG_DOWNLINK (1u << 0)
+#define KUR_CPL_FLAG_PRIOR (1u << 1)
+#define KUR_CPL_FLAG_POSTERIOR (1u << 2)
 
 /* Descriptor, 64 bytes, little endian */
 struct kur_desc {
