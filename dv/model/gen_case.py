@@ -643,7 +643,7 @@ def add_fault(rng, spec, fault, gap_cycles):
         spec["pivot_threshold"] = 64
         spec["rho_rel"] = 0.0
     elif fault == "malformed":
-        choices = [{"layers": 0}, {"layers": 9}, {"group": 0}, {"reserved_27": 1}, {"flags_reserved": 2}]
+        choices = [{"layers": 0}, {"layers": 9}, {"group": 0}, {"reserved_27": 1}, {"posterior": True}]
         spec["fields"] = dict(choices[int(rng.integers(0, len(choices)))])
     elif fault == "desc_error":
         spec["desc_error"] = True

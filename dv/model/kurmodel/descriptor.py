@@ -18,6 +18,9 @@ CODE_STREAM_TAG = 5
 CODE_STREAM_SHORT = 6
 CODE_STREAM_LONG = 7
 CODE_ABORTED = 8
+CODE_PRIOR_TAG = 9
+CODE_PRIOR_SHORT = 10
+CODE_PRIOR_LONG = 11
 
 CODE_NAMES = {
     CODE_OK: "ok",
@@ -29,7 +32,16 @@ CODE_NAMES = {
     CODE_STREAM_SHORT: "stream short",
     CODE_STREAM_LONG: "stream long",
     CODE_ABORTED: "aborted",
+    CODE_PRIOR_TAG: "prior tag",
+    CODE_PRIOR_SHORT: "prior short",
+    CODE_PRIOR_LONG: "prior long",
 }
+
+# Flag bits of the descriptor and the completion record
+FLAG_DOWNLINK = 1 << 0
+FLAG_PRIOR = 1 << 1
+FLAG_POSTERIOR = 1 << 2
+FLAG_RESERVED_SHIFT = 3
 
 DESCRIPTOR_BYTES = 64
 RECORD_BYTES = 32
@@ -39,6 +51,8 @@ RECORD_BYTES = 32
 class Descriptor:
     tag: int = 0
     direction: int = UPLINK
+    prior: bool = False
+    posterior: bool = False
     flags_reserved: int = 0
     layers: int = 2
     antennas: int = 8
@@ -85,8 +99,14 @@ class Descriptor:
     def channels(self):
         return -(-self.vectors // self.group)
 
+    def flags_field(self):
+        flags = self.direction & 1
+        flags |= FLAG_PRIOR if self.prior else 0
+        flags |= FLAG_POSTERIOR if self.posterior else 0
+        return flags | (self.flags_reserved << FLAG_RESERVED_SHIFT)
+
     def pack(self):
-        flags = (self.direction & 1) | (self.flags_reserved << 1)
+        flags = self.flags_field()
         head = struct.pack(
             "<HBBBBHIHHQIIIHBBHHHH",
             self.tag & 0xFFFF,
@@ -119,7 +139,11 @@ def malformed_reasons(desc):
     """Every rule of the descriptor table that this descriptor breaks."""
     reasons = []
     if desc.flags_reserved:
-        reasons.append("flags bits 7:1 set")
+        reasons.append("flags bits 7:3 set")
+    if desc.prior and not desc.uplink:
+        reasons.append("prior set in a downlink job")
+    if desc.posterior and not desc.prior:
+        reasons.append("posterior set without prior")
     if not 1 <= desc.layers <= 8:
         reasons.append("layers out of 1..8")
     if not 8 <= desc.antennas <= 32:
@@ -165,6 +189,13 @@ class Completion:
     emitted: int = 0
     nodes: int = 0
     saturated: int = 0
+    prior: bool = False
+    posterior: bool = False
+
+    def flags_field(self):
+        flags = self.direction & 1
+        flags |= FLAG_PRIOR if self.prior else 0
+        return flags | (FLAG_POSTERIOR if self.posterior else 0)
 
     def pack(self):
         return struct.pack(
@@ -172,7 +203,7 @@ class Completion:
             self.seq & 0xFFFFFFFF,
             self.tag & 0xFFFF,
             self.code,
-            self.direction & 1,
+            self.flags_field(),
             self.fault & 0xFFFFFFFF,
             self.emitted & 0xFFFFFFFF,
             self.nodes & 0xFFFFFFFF,

@@ -2,6 +2,24 @@
 
 from dataclasses import dataclass
 
+from .descriptor import (  # noqa: F401
+    CODE_ABORTED,
+    CODE_CHAN_READ_ERROR,
+    CODE_DESC_READ_ERROR,
+    CODE_MALFORMED,
+    CODE_OK,
+    CODE_PIVOT,
+    CODE_PRIOR_LONG,
+    CODE_PRIOR_SHORT,
+    CODE_PRIOR_TAG,
+    CODE_STREAM_LONG,
+    CODE_STREAM_SHORT,
+    CODE_STREAM_TAG,
+    FLAG_DOWNLINK,
+    FLAG_POSTERIOR,
+    FLAG_PRIOR,
+)
+
 ID = 0x000
 VERSION = 0x004
 CTRL = 0x008
@@ -31,6 +49,11 @@ IRQ_FAILED = 1 << 1
 IRQ_CPL_WR_ERR = 1 << 2
 
 ABORT_REQUEST = 1 << 31
+
+# Descriptor and completion record flags
+DESC_FLAG_DOWNLINK = CPL_FLAG_DOWNLINK = FLAG_DOWNLINK
+DESC_FLAG_PRIOR = CPL_FLAG_PRIOR = FLAG_PRIOR
+DESC_FLAG_POSTERIOR = CPL_FLAG_POSTERIOR = FLAG_POSTERIOR
 
 
 @dataclass(frozen=True)

@@ -67,6 +67,8 @@ class JobResult:
     caps_reached: int = 0
     vectors_run: int = 0
     exponents: list = field(default_factory=list)
+    prior_cursor: int = 0
+    prior: stream.PriorFrame = None
 
 
 class Subsystem:
@@ -74,7 +76,9 @@ class Subsystem:
 
     The datapath object provides preprocess(desc, h) -> context (or raises
     PivotError), detect(context, desc, y, cap) -> (llr bytes, nodes, capped)
-    and precode(context, desc, s) -> (samples, saturated).
+    and precode(context, desc, s) -> (samples, saturated). A job with the
+    prior flag calls detect with prior_llrs (B signed values in original
+    layer order) and posterior as well.
     """
 
     def __init__(self, memory, datapath):
@@ -91,24 +95,35 @@ class Subsystem:
     def reset(self):
         self.__init__(self.memory, self.datapath)
 
-    def run_job(self, desc_address, beats, cursor, abort_at=None):
+    def run_job(self, desc_address, beats, cursor, abort_at=None, prior_beats=(), prior_cursor=0):
         """Run the descriptor at `desc_address`; return (JobResult, cursor).
 
         abort_at: admitted vector count at which an abort takes effect, or
-        None. The case must make that count deterministic.
+        None. The case must make that count deterministic. prior_beats and
+        prior_cursor are the prior stream and this job's place in it; the
+        result's prior_cursor is the place after the job.
         """
         seq = self.seq
         self.seq += 1
         raw = self.memory.read_bytes(desc_address, dsc.DESCRIPTOR_BYTES)
         if self.memory.read_fails(desc_address, desc_address + dsc.DESCRIPTOR_BYTES - 1):
             completion = dsc.Completion(seq, 0, dsc.CODE_DESC_READ_ERROR, 0)
-            return self._close(completion, [], "descriptor read error"), cursor
+            closed = self._close(completion, [], "descriptor read error")
+            closed.prior_cursor = prior_cursor
+            return closed, cursor
 
+        # A malformed job takes nothing from the prior port, so a frame it
+        # owns is dropped by the next job. Its record copies the posterior
+        # bit only beside the prior bit, because a job without the prior flag
+        # keeps the record of release 1.0.
         desc = decode_descriptor(raw)
         reasons = dsc.malformed_reasons(desc)
         if reasons:
-            completion = dsc.Completion(seq, desc.tag, dsc.CODE_MALFORMED, desc.direction)
-            return self._close(completion, [], "malformed: " + ", ".join(reasons)), cursor
+            completion = dsc.Completion(seq, desc.tag, dsc.CODE_MALFORMED, desc.direction,
+                                        prior=desc.prior, posterior=desc.prior and desc.posterior)
+            closed = self._close(completion, [], "malformed: " + ", ".join(reasons))
+            closed.prior_cursor = prior_cursor
+            return closed, cursor
 
         frame, cursor = stream.take_frame(beats, cursor, seq, desc)
         if not frame.found:
@@ -118,6 +133,13 @@ class Subsystem:
             errors.append((frame.stop, frame.code, frame.stop))
         if abort_at is not None:
             errors.append((abort_at, dsc.CODE_ABORTED, 0))
+
+        # Prior frame and its error
+        prior = None
+        if desc.prior:
+            prior = stream.take_prior_frame(prior_beats, prior_cursor, seq, desc)
+            if prior.code != dsc.CODE_OK:
+                errors.append((prior.stop, prior.code, prior.stop))
 
         # Fetch and preprocess channels in order up to the kept stop. A channel
         # that starts exactly at the stop is still read while the kept code is
@@ -140,6 +162,17 @@ class Subsystem:
                 break
 
         stop, code, fault = min(errors) if errors else (desc.vectors, dsc.CODE_OK, 0)
+
+        # Where each job leaves the prior stream. A flagged job stops taking
+        # beats at its stop, and the next job drops the rest of its frame.
+        if prior is None:
+            prior_cursor = stream.skip_prior_frames(prior_beats, prior_cursor, seq)
+        else:
+            if prior.ended and stop > len(prior.llrs):
+                raise ValueError(f"job seq {seq} needs the prior of {stop} vectors and the prior stream ends "
+                                 f"after {len(prior.llrs)}; it would wait forever")
+            prior_cursor = prior.cursor_at(stop)
+
         caps_reached = 0
         egress = []
         ledger = Ledger(desc.base_budget, desc.credit_limit)
@@ -151,7 +184,12 @@ class Subsystem:
             samples = lanes_to_samples(frame.vectors[vector], count)
             if desc.uplink:
                 cap = ledger.cap(vector)
-                llr, nodes, capped = self.datapath.detect(context, desc, samples[: desc.antennas], cap)
+                if desc.prior:
+                    llr, nodes, capped = self.datapath.detect(context, desc, samples[: desc.antennas], cap,
+                                                              prior_llrs=prior.llrs[vector],
+                                                              posterior=desc.posterior)
+                else:
+                    llr, nodes, capped = self.datapath.detect(context, desc, samples[: desc.antennas], cap)
                 ledger.finish(nodes)
                 nodes_total += nodes
                 caps_reached += int(capped)
@@ -166,12 +204,15 @@ class Subsystem:
         if code == dsc.CODE_OK:
             data, keep, _, _ = egress[-1]
             egress[-1] = (data, keep, 1, 0)
-        completion = dsc.Completion(seq, desc.tag, code, desc.direction, fault, stop, nodes_total, saturated_total)
+        completion = dsc.Completion(seq, desc.tag, code, desc.direction, fault, stop, nodes_total, saturated_total,
+                                    desc.prior, desc.posterior)
         closed = self._close(completion, egress, dsc.CODE_NAMES[code])
         closed.descriptor = desc
         closed.caps_reached = caps_reached
         closed.vectors_run = stop
         closed.exponents = [context.block_exp for context in contexts]
+        closed.prior_cursor = prior_cursor
+        closed.prior = prior
         return closed, cursor
 
     def _close(self, completion, egress, reason):
@@ -207,8 +248,10 @@ def decode_descriptor(raw):
     mod_list = [(mods >> (2 * k)) & 3 for k in range(8)]
     return dsc.Descriptor(
         tag=tag,
-        direction=flags & 1,
-        flags_reserved=flags >> 1,
+        direction=flags & dsc.FLAG_DOWNLINK,
+        prior=bool(flags & dsc.FLAG_PRIOR),
+        posterior=bool(flags & dsc.FLAG_POSTERIOR),
+        flags_reserved=flags >> dsc.FLAG_RESERVED_SHIFT,
         layers=layers,
         antennas=antennas,
         tuple_size=tuple_size,
