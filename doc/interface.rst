@@ -486,8 +486,9 @@ advances ``CPL_HEAD``, and no further job starts meanwhile.
    * - 0x07
      - 7:0
      - ``flags``
-     - bits 2:0 of the descriptor's ``flags`` (direction, ``prior``,
-       ``posterior``), or 0 if the descriptor could not be read
+     - bit 0: direction, bit 1: ``prior``, bit 2: ``posterior`` when
+       ``prior`` is set, all from the descriptor, or 0 if the descriptor
+       could not be read
    * - 0x08
      - 31:0
      - ``fault``
@@ -763,11 +764,10 @@ In the same way, while the kept code is 9 or 10, the job still takes its
 ingress frame up to the vector at the kept stop position and checks that
 vector's beats without admitting it, so that a stream tag or stream short
 error at that stop is raised and, having the lower code, replaces the kept
-code. The egress
-presents the frame's error beat only after this check, so that an abort can
-still end a job whose ingress frame does not arrive. The completion code is
-therefore a function of the stop positions and codes alone, whatever the
-order in which the errors are detected.
+code. The egress presents the frame's error beat only after this check, so
+that an abort can still end a job whose ingress frame does not arrive. The
+completion code is therefore a function of the stop positions and codes
+alone, whatever the order in which the errors are detected.
 
 Only these errors can tie at one stop position:
 
