@@ -140,8 +140,8 @@ In a job with a priori LLRs each child also carries the penalty of its bits
 (`A priori LLRs`_), and the costs above are then its distance part.
 
 Metrics are 40-bit unsigned integers (Q24.16). A cost is below ``2^35``, the
-penalties of a whole vector add up to less than ``2^30``, and a metric is
-below ``2^39 + 2^30`` for any input, so metrics are exact and never saturate.
+penalties of a whole vector add up to less than ``2^37``, and a metric is
+below ``2^39 + 2^37`` for any input, so metrics are exact and never saturate.
 The value ``2^40 - 1`` stands for an infinite radius or a missing metric, and
 it stays infinite when anything is added to it.
 
@@ -205,10 +205,11 @@ symbol of the original layers below k and ``perm[l]`` is the level's layer
 
 The penalty of bit j is
 
-``pi[j] = min(rnd(a[j] * Wp, 8), 2^24 - 1)``
+``pi[j] = rnd(a[j] * Wp, 8)``
 
 in the metric format Q.16, where ``rnd`` is the rounding of
-:doc:`preprocessing`. Because ``Wp`` is the context's weight, ``pi[j]`` is
+:doc:`preprocessing`. It is below ``2^31`` and is never saturated, so the
+hypothesis is exact over the whole range of ``Wp``. Because ``Wp`` is the context's weight, ``pi[j]`` is
 ``|La[j]|`` converted back to metric units. A value x of bit j disagrees with
 its a priori LLR when ``La[j] > 0`` and x = 1, or ``La[j] < 0`` and x = 0. An
 LLR of 0 never disagrees. The penalty of a PAM index k of one dimension,
@@ -232,8 +233,15 @@ The extrinsic widening of a vector is
 
 when the job returns extrinsic LLRs (``job_i.posterior`` clear), and zero
 when it returns posterior LLRs and in jobs without the flag. ``Amax`` is the
-largest ``a[j]`` of the vector, so ``Wa`` is at least every ``pi[j]``. The
-clip distance of the vector is ``C' = C + Wa``.
+largest ``a[j]`` of the vector, so ``Wa`` is at least every ``pi[j]`` unless
+it is saturated. The clip distance of the vector is ``C' = C + Wa``.
+
+``Wa`` saturates only when ``Amax * Wp`` reaches ``2^32``, that is when a
+priori LLRs are worth more than 256 metric units. With ``llr_clip`` at 127
+this needs a saturated clip distance, and it can happen otherwise only with a
+small ``llr_clip``. A bit whose penalty then exceeds ``Wa`` can have its
+counter-hypothesis beyond ``C'``, and its extrinsic LLR comes out clipped
+where the exact value is smaller.
 
 Search
 ------
