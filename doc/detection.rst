@@ -443,6 +443,13 @@ These hold for every vector that is not aborted:
   the hypothesis (exhaustive clipped max-log).
 * With every a priori LLR zero, every record equals that of the same vector
   in a job without the flag.
+
+The invariant leaves open whether a counter at or beyond ``C'`` is returned
+as ``diff = C'`` or without ``has_counter``. The two give the same LLR when
+the posterior magnitude of ``C'`` (:doc:`dispatch`) is at least
+``clip + |La|``. That holds unless the metric is coarse, with a clip distance
+of a few hundred LSB of Q.16, and then the LLR of such a bit can differ by a
+few LSB between the search and an exhaustive reference.
 * The tuple is sorted, ``Rad`` never grows, and no node whose metric is
   below ``Rad`` when its level is considered is ever skipped, because the
   order of children within a level is exact.
