@@ -149,3 +149,133 @@ def channel_with_condition(rng, antennas, layers, condition):
     left, _, right = np.linalg.svd(raw, full_matrices=False)
     singular = np.geomspace(1.0, 1.0 / condition, layers) * np.sqrt(antennas)
     return (left * singular[np.newaxis, :]) @ right
+
+
+# A priori information
+def prior_information(sigma, nodes=200):
+    """J(sigma): mutual information in bits of a consistent Gaussian LLR.
+
+    The LLR is sigma^2/2 + sigma n for a transmitted 0, n ~ N(0, 1), and the
+    expectation of log2(1 + e^-L) is taken by Gauss-Hermite quadrature.
+    """
+    if sigma <= 0.0:
+        return 0.0
+    roots, weights = np.polynomial.hermite.hermgauss(nodes)
+    llr = sigma * sigma / 2.0 + sigma * np.sqrt(2.0) * roots
+    loss = np.sum(weights * np.logaddexp(0.0, -llr)) / np.sqrt(np.pi) / np.log(2.0)
+    return 1.0 - loss
+
+
+def prior_information_direct(sigma, points=200001):
+    """J(sigma) by the trapezoid rule over +-12 standard deviations."""
+    if sigma <= 0.0:
+        return 0.0
+    mean = sigma * sigma / 2.0
+    llr = np.linspace(mean - 12.0 * sigma, mean + 12.0 * sigma, points)
+    density = np.exp(-((llr - mean) ** 2) / (2.0 * sigma * sigma)) / np.sqrt(2.0 * np.pi * sigma * sigma)
+    integrand = density * np.logaddexp(0.0, -llr) / np.log(2.0)
+    step = llr[1] - llr[0]
+    return 1.0 - step * (np.sum(integrand) - 0.5 * (integrand[0] + integrand[-1]))
+
+
+def prior_sigma(information, low=0.0, high=40.0):
+    """sigma_A with J(sigma_A) = information, by bisection (J rises with sigma)."""
+    if not 0.0 < information < 1.0:
+        raise ValueError(f"a priori information {information} outside (0, 1)")
+    for _ in range(200):
+        middle = 0.5 * (low + high)
+        if prior_information(middle) < information:
+            low = middle
+        else:
+            high = middle
+        if high - low < 1e-13:
+            break
+    return 0.5 * (low + high)
+
+
+def prior_draw(rng, bits, sigma, scale, limit=127):
+    """A priori LLRs in LSBs of transmitted bits (0 or 1), consistent Gaussian model.
+
+    scale is LLR LSBs per nat. Rounding is half to even, which a continuous
+    draw meets with probability zero.
+    """
+    bits = np.asarray(bits)
+    sign = 1.0 - 2.0 * bits
+    nats = sigma * sigma / 2.0 * sign + sigma * rng.standard_normal(bits.shape)
+    return np.clip(np.rint(nats * scale), -limit, limit).astype(np.int64)
+
+
+def prior_magnitude(prior):
+    """|L_A| with -128 read as -127."""
+    return np.minimum(np.abs(np.asarray(prior, dtype=np.int64)), 127)
+
+
+def disagrees(bit, prior):
+    """True where a bit value goes against its a priori LLR (positive favours 0)."""
+    prior = np.asarray(prior)
+    return ((prior > 0) & (bit == 1)) | ((prior < 0) & (bit == 0))
+
+
+class ExhaustiveMap(ExhaustiveMaxLog):
+    """Exhaustive max-log MAP with a priori LLRs over one channel in floating point.
+
+    Costs stay in the metric's units: d(x) + weight * (sum of |L_A| over
+    disagreeing bits), with weight = N0 / LLR scale (metric per LLR LSB).
+    That is N0 times the cost in nats, so the LLRs come out of maxlog_llr
+    exactly as for the plain reference, and a zero prior adds exact zeros.
+    """
+
+    def penalties(self, prior, weight):
+        """Prior cost of every symbol of every layer, prior in layer order."""
+        prior = np.asarray(prior, dtype=np.int64)
+        magnitude = prior_magnitude(prior).astype(float) * weight
+        out = []
+        offset = 0
+        for k, width in enumerate(self.bits):
+            cost = np.zeros(self.sizes[k])
+            for position in range(width):
+                bit = (self.labels[k] >> (width - 1 - position)) & 1
+                cost = cost + np.where(disagrees(bit, prior[offset + position]), magnitude[offset + position], 0.0)
+            out.append(cost)
+            offset += width
+        return out
+
+    def detect_prior(self, y, prior, weight):
+        """Return MAP indices per layer, MAP cost and per-bit cost minima.
+
+        minima[i] is (min over bit = 0, min over bit = 1) for bit i, in the
+        order of detect().
+        """
+        metric = self.metrics(y)
+        layers = len(self.sizes)
+        cost = metric
+        for k, penalty in enumerate(self.penalties(prior, weight)):
+            cost = cost + penalty.reshape([1] * k + [self.sizes[k]] + [1] * (layers - k - 1))
+        best = np.unravel_index(np.argmin(cost), cost.shape)
+        minima = []
+        for k in range(layers):
+            axes = tuple(a for a in range(layers) if a != k)
+            per_symbol = cost.min(axis=axes) if axes else cost
+            for bit in range(self.bits[k] - 1, -1, -1):
+                value = (self.labels[k] >> bit) & 1
+                minima.append((per_symbol[value == 0].min(), per_symbol[value == 1].min()))
+        return np.array(best), float(cost[best]), np.array(minima)
+
+    def hard_bits(self, best):
+        """Bits of a candidate (indices per layer), layer order, most significant first."""
+        out = []
+        for k, index in enumerate(best):
+            label = int(self.labels[k][index])
+            out += [(label >> (self.bits[k] - 1 - position)) & 1 for position in range(self.bits[k])]
+        return np.array(out, dtype=np.int64)
+
+
+def map_llr(minima, prior, scale, clip):
+    """Posterior and extrinsic LLRs of MAP cost minima, scaled and clipped, not rounded.
+
+    scale is LLR LSBs per metric unit (LLR scale / N0), prior in LSBs.
+    """
+    minima = np.asarray(minima, dtype=float)
+    posterior = (minima[:, 1] - minima[:, 0]) * scale
+    extrinsic = posterior - prior_magnitude(prior) * np.sign(np.asarray(prior))
+    return np.clip(posterior, -clip, clip), np.clip(extrinsic, -clip, clip)
