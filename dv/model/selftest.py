@@ -11,6 +11,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import prior_accuracy  # noqa: E402
 from kurmodel import datapath, floatref, linear, pam, preprocess, search, softout  # noqa: E402
 from kurmodel.descriptor import QAM16, QAM64, QAM256, QPSK, Descriptor  # noqa: E402
 from kurmodel.ledger import Ledger  # noqa: E402
@@ -113,6 +114,19 @@ def check_accuracy(args, pool):
                 f"{time.time() - started:.1f} s"
             )
             report(f"accuracy {name} {snr} dB", within >= 0.99 and hard >= 0.999, detail)
+
+
+def check_prior(args, pool):
+    """A priori mode: references, hand cases and accuracy against float max-log MAP."""
+    prior_accuracy.check_fixed_hand(report)
+    prior_accuracy.check_float_hand(report)
+    sigma = prior_accuracy.check_prior_sigma(report)
+    prior_accuracy.check_zero_prior(report, args.prior_zero_vectors)
+    compare = prior_accuracy.require_model_prior(report)
+    for name, mods, snrs in prior_accuracy.POINTS:
+        for snr in snrs:
+            prior_accuracy.run_point(pool, name, mods, snr, args.prior_vectors, args.seed, sigma, compare, report,
+                                     left_out="not run, the model has no a priori mode (failed above)")
 
 
 def check_exhaustive(args):
@@ -349,6 +363,8 @@ def main():
     parser.add_argument("--exhaustive-vectors", type=int, default=15)
     parser.add_argument("--metric-vectors", type=int, default=8)
     parser.add_argument("--gram-channels", type=int, default=60)
+    parser.add_argument("--prior-vectors", type=int, default=2000)
+    parser.add_argument("--prior-zero-vectors", type=int, default=8)
     # Count only the cores this process may run on, so that a run pinned to
     # two cores starts two workers
     cores = len(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") else os.cpu_count()
@@ -360,6 +376,8 @@ def main():
         args.exhaustive_vectors = 4
         args.metric_vectors = 2
         args.gram_channels = 10
+        args.prior_vectors = 200
+        args.prior_zero_vectors = 2
 
     started = time.time()
     check_ledger_and_soft_output(args)
@@ -369,6 +387,7 @@ def main():
     check_precoder(args)
     with Pool(args.jobs) as pool:
         check_accuracy(args, pool)
+        check_prior(args, pool)
     passed = sum(RESULTS)
     print(f"selftest took {time.time() - started:.0f} s")
     print(f"{passed} passed, {len(RESULTS) - passed} failed")
