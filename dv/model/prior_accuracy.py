@@ -4,6 +4,7 @@
 import argparse
 import dataclasses
 import inspect
+import itertools
 import os
 import sys
 import time
@@ -477,6 +478,73 @@ def check_prior_sigma(report=report):
     return sigma
 
 
+def leaf_by_leaf(engine, z, prior, weight):
+    """Smallest full leaf metric, per-bit minima and ties of one vector, one leaf at a time."""
+    levels = len(engine.rd)
+    sizes = [pam.pam_size(mod) for mod in engine.mods]
+    widths = [size.bit_length() - 1 for size in sizes]
+    starts = [sum(2 * w for w in widths[:level]) for level in range(levels)]
+    leaves = []
+    for symbols in itertools.product(*[range(size * size) for size in sizes]):
+        metric = 0
+        bits = {}
+        for level in range(levels - 1, -1, -1):
+            size = sizes[level]
+            rd = engine.rd[level]
+            correction = rd * (rd - min(max(engine.eraw[level], 0), rd))
+
+            # Cancel the symbols above from this row
+            a_re, a_im = z[level]
+            for above in range(level + 1, levels):
+                x_re, x_im = (2 * k - sizes[above] + 1 for k in divmod(symbols[above], sizes[above]))
+                c_re, c_im = engine.rc[level][above]
+                a_re -= c_re * x_re - c_im * x_im
+                a_im -= c_re * x_im + c_im * x_re
+
+            # Add the cost and the penalty of each dimension
+            for dimension, (a, k) in enumerate(zip((a_re, a_im), divmod(symbols[level], size))):
+                x = 2 * k - size + 1
+                metric += ((a - rd * x) ** 2 + correction * ((size - 1) ** 2 - x * x)) // 2**16
+                for b, bit in enumerate(pam.gray_bits(k, size)):
+                    j = starts[level] + dimension * widths[level] + b
+                    bits[j] = bit
+                    if (prior[j] > 0 and bit == 1) or (prior[j] < 0 and bit == 0):
+                        metric += min((min(abs(int(prior[j])), 127) * weight + 128) >> 8, PENALTY_MAX)
+        leaves.append((metric, [bits[j] for j in range(len(bits))]))
+    best = min(metric for metric, _ in leaves)
+    minima = [[min(metric for metric, bits in leaves if bits[j] == value) for value in (0, 1)]
+              for j in range(len(leaves[0][1]))]
+    return best, minima, sum(metric == best for metric, _ in leaves)
+
+
+def check_leaf_by_leaf(report=report, seed=7):
+    """Vectorized fixed-point MAP against a leaf-by-leaf evaluation of the metric."""
+    rng = np.random.default_rng(seed)
+    engine = Datapath()
+    count = 0
+    bad = 0
+    for mods, snr_db in (((QAM16, QAM16), 6.0), ((QAM256,), 20.0), ((QPSK, QAM64, QPSK), 10.0), ((QAM16,) * 3, 0.0)):
+        desc = job_descriptor(mods)
+        for trial in range(6):
+            h, y, bits = channel_stimulus(rng, desc, snr_db, 2)
+            prior = rng.integers(-128, 128, bits.shape)
+            if trial == 0:
+                prior = rng.choice([-128, 0, 127], bits.shape)
+            context = engine.preprocess(desc, h)
+            z = reduced_vectors(context, desc, y)
+            tree = prior[:, tree_positions(context.engine, mods)]
+            weight = prior_weight(desc, context.block_exp)
+            best, _, minima, ties = exhaustive_map(context.engine, z, tree, weight)
+            for v in range(2):
+                one_best, one_minima, one_ties = leaf_by_leaf(context.engine, [tuple(pair) for pair in z[v]], tree[v],
+                                                              weight)
+                bad += int(not (one_best == best[v] and one_minima == minima[v].tolist() and one_ties == ties[v]))
+                count += 1
+    report("fixed-point MAP against a leaf-by-leaf evaluation", bad == 0,
+           f"{count} vectors of 1 to 3 levels, QPSK to 256-QAM, a priori LLRs uniform in -128..127 and at "
+           f"-128, 0 and 127: smallest full leaf metric, per-bit minima and ties equal on {count - bad}")
+
+
 def check_zero_prior(report=report, vectors=8, seed=5):
     """With every L_A zero: float MAP equals float max-log, fixed-point MAP equals the release output."""
     rng = np.random.default_rng(seed)
@@ -608,6 +676,7 @@ def main():
         left_out = "not run, the model has no a priori mode (failed above)"
 
     check_fixed_hand()
+    check_leaf_by_leaf()
     check_float_hand()
     sigma = check_prior_sigma()
     with Pool(args.jobs) as pool:

@@ -119,6 +119,7 @@ def check_accuracy(args, pool):
 def check_prior(args, pool):
     """A priori mode: references, hand cases and accuracy against float max-log MAP."""
     prior_accuracy.check_fixed_hand(report)
+    prior_accuracy.check_leaf_by_leaf(report)
     prior_accuracy.check_float_hand(report)
     sigma = prior_accuracy.check_prior_sigma(report)
     prior_accuracy.check_zero_prior(report, args.prior_zero_vectors)
