@@ -31,7 +31,7 @@ PRIOR_INFORMATION = 0.5
 NO_CAP = 65535
 
 # Fixed-point limits of the a priori mode
-PENALTY_MAX = (1 << 24) - 1
+WIDENING_MAX = (1 << 24) - 1
 WEIGHT_MAX = (1 << 32) - 1
 DIFF_LIMIT = 1 << 25
 SCALE_SHIFT = 31
@@ -80,9 +80,14 @@ def prior_weight(desc, block_exp):
 
 
 def penalty(magnitude, weight):
-    """pi = min(rnd(a * prior_w, 8), 2^24 - 1), elementwise on int64."""
+    """pi = rnd(a * prior_w, 8), elementwise on int64 (below 2^31, never saturated)."""
     magnitude = np.asarray(magnitude, dtype=np.int64)
-    return np.minimum((magnitude * weight + 128) >> 8, PENALTY_MAX)
+    return (magnitude * weight + 128) >> 8
+
+
+def widening(a_max, weight):
+    """Wa = min(rnd(A_max * prior_w, 8), 2^24 - 1)."""
+    return min(int(penalty(a_max, weight)), WIDENING_MAX)
 
 
 def gray_table(size):
@@ -249,8 +254,8 @@ def fixed_reference(desc, context, z, prior):
         open_bits = np.zeros((vectors, bits), dtype=bool)
         for v in range(vectors):
             a_max = int(floatref.prior_magnitude(prior[v]).max())
-            widening = int(penalty(a_max, weight)) if mode == "extrinsic" else 0
-            limit = context.clip_dist + widening
+            widened = widening(a_max, weight) if mode == "extrinsic" else 0
+            limit = context.clip_dist + widened
             if limit >= DIFF_LIMIT:
                 raise OverflowError(f"C' = {limit} does not fit 25 bits")
             for j in range(bits):
@@ -509,7 +514,7 @@ def leaf_by_leaf(engine, z, prior, weight):
                     j = starts[level] + dimension * widths[level] + b
                     bits[j] = bit
                     if (prior[j] > 0 and bit == 1) or (prior[j] < 0 and bit == 0):
-                        metric += min((min(abs(int(prior[j])), 127) * weight + 128) >> 8, PENALTY_MAX)
+                        metric += (min(abs(int(prior[j])), 127) * weight + 128) >> 8
         leaves.append((metric, [bits[j] for j in range(len(bits))]))
     best = min(metric for metric, _ in leaves)
     minima = [[min(metric for metric, bits in leaves if bits[j] == value) for value in (0, 1)]
@@ -643,7 +648,7 @@ def check_fixed_hand(report=report):
         a_max = int(floatref.prior_magnitude(tree).max())
         outputs = {}
         for mode in MODES:
-            limit = context.clip_dist + (int(penalty(a_max, weight)) if mode == "extrinsic" else 0)
+            limit = context.clip_dist + (widening(a_max, weight) if mode == "extrinsic" else 0)
             outputs[mode] = [soft_value(mode, int(bits[j]), True, min(limit, int(minima[0, j, 1 - bits[j]] - best[0])),
                                         prior[j], context.scale_mant, context.scale_exp, 127) for j in range(2)]
         passed &= outputs["posterior"] == posterior and outputs["extrinsic"] == extrinsic and bits.tolist() == hyp
