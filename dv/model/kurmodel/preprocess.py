@@ -12,6 +12,7 @@ R_MIN = -(1 << 17)
 R_MAX = (1 << 17) - 1
 G_MAX = (1 << 22) - 1
 W_MAX = (1 << 26) - 1
+PRIOR_W_MAX = (1 << 32) - 1
 
 
 class PivotFailure(Exception):
@@ -116,6 +117,7 @@ def frsqrt(a):
 class JobConstants:
     s_job: Flt
     c_job: Flt
+    w_job: Flt = ZERO
 
 
 def job_constants(desc):
@@ -128,8 +130,9 @@ def job_constants(desc):
     s_job = fmul(inv_n0, scale)
     root_l = frsqrt(scale)
     inv_l = fmul(root_l, root_l)
-    c_job = fmul(fmul(n, inv_l), flt(desc.llr_clip, 0))
-    return JobConstants(s_job, c_job)
+    w_job = fmul(n, inv_l)
+    c_job = fmul(w_job, flt(desc.llr_clip, 0))
+    return JobConstants(s_job, c_job, w_job)
 
 
 @dataclass
@@ -152,6 +155,7 @@ class Context:
     scale_exp: int
     clip_dist: int
     beta: int
+    prior_w: int = 0
     gram: list = field(default_factory=list)
     weights: list = field(default_factory=list)
     inverse_diag: list = field(default_factory=list)
@@ -309,6 +313,8 @@ def preprocess(desc, h, constants=None):
     else:
         scale_mant, scale_exp = s_job.m, sat(s_job.x + 2 * exp, -128, 127)
     clip_dist = sat(rnd(c_job.m, -(c_job.x + 1 - 2 * exp)), 0, (1 << 24) - 1) if c_job.m else 0
+    w_job = constants.w_job
+    prior_w = sat(rnd(w_job.m, -(w_job.x + 9 - 2 * exp)), 0, PRIOR_W_MAX) if w_job.m else 0
     return Context(
         levels=levels,
         block_exp=exp,
@@ -316,6 +322,7 @@ def preprocess(desc, h, constants=None):
         scale_exp=scale_exp,
         clip_dist=clip_dist,
         beta=desc.beta,
+        prior_w=prior_w,
         gram=g,
         weights=w,
         inverse_diag=inverse,
