@@ -18,6 +18,7 @@ def engine_context(context):
         mods=[levels[l].mod for l in range(count)],
         clip=context.clip_dist,
         layers=[levels[l].layer for l in range(count)],
+        prior_w=context.prior_w,
     )
 
 
@@ -28,6 +29,8 @@ class VectorTrace:
     record: search.SearchResult
     llr: bytes
     cap: int
+    prior: list = None
+    posterior: bool = False
 
 
 class Datapath:
@@ -49,10 +52,19 @@ class Datapath:
         context.engine = engine_context(context) if desc.uplink else None
         return context
 
-    def detect(self, context, desc, y, cap):
+    def detect(self, context, desc, y, cap, prior_llrs=None, posterior=False):
+        """LLR bytes, nodes and capped flag of one uplink vector.
+
+        prior_llrs is None in a plain job, else the vector's B a priori LLRs
+        as signed integers (-128..127) in original layer order, as on the
+        prior port. posterior selects posterior output, else extrinsic.
+        """
         b = linear.matched_filter(context, desc, y)
         z = linear.forward(context, b)
-        record = search.search(z[: desc.layers], context.engine, desc.tuple_size, cap)
+        prior = None
+        if prior_llrs is not None:
+            prior = search.Prior.from_layer_order(prior_llrs, context.engine.layers, desc.layer_mods(), posterior)
+        record = search.search(z[: desc.layers], context.engine, desc.tuple_size, cap, prior)
         llr = softout.soft_output(
             record_fields(record),
             context.engine.layers,
@@ -60,9 +72,12 @@ class Datapath:
             context.scale_mant,
             context.scale_exp,
             desc.llr_clip,
+            prior_llrs,
+            posterior,
         )
         if self.keep_traces:
-            self.traces.append(VectorTrace(b, z, record, llr, cap))
+            self.traces.append(VectorTrace(b, z, record, llr, cap, None if prior_llrs is None else list(prior_llrs),
+                                           posterior))
         return llr, record.nodes, record.capped
 
     def precode(self, context, desc, s):
@@ -71,4 +86,4 @@ class Datapath:
 
 
 def record_fields(record):
-    return {"hyp": record.hyp, "has_counter": record.has_counter, "diff": record.diff}
+    return {"hyp": record.hyp, "has_counter": record.has_counter, "diff": record.diff, "empty": record.empty}
