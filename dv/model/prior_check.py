@@ -448,6 +448,29 @@ def check_directed(args):
         report(f"directed root sign bit, L_A +{value}", passed, detail)
 
 
+def check_ties(args):
+    """Hand-worked searches where a penalty makes two values equal."""
+    step = 1 << 12
+
+    # Leaf 16-QAM at x = -1: I index 1 (rank 0) and index 2 (rank 2) tie at 1024, so k* is index 1
+    ctx = search.EngineContext(rc=[[(0, 0)]], rd=[step], eraw=[step], mods=[QAM16], clip=1 << 20, layers=[0],
+                               prior_w=1024 * 256)
+    record = search.search([(-step, -step)], ctx, 16, NO_CAP, search.Prior([-1, 0, 0, 0], True))
+    leaf = (record.metric, record.hyp, record.has_counter, record.diff, record.nodes)
+    leaf_ok = leaf == (1024, [0, 1, 0, 1], [1] * 4, [0, 1024, 1024, 1024], 1)
+
+    # Two QPSK levels, T 1: the root child (+1, -1) has distance 289 and full metric 289 + 448 = H = 737, so it is skipped
+    ctx = search.EngineContext(rc=[[(0, 0), (0, 0)], [(0, 0), (0, 0)]], rd=[step, step], eraw=[step, step],
+                               mods=[QPSK, QPSK], clip=1 << 20, layers=[0, 1], prior_w=448 * 256)
+    record = search.search([(0, 0), (-256, -step)], ctx, 1, NO_CAP, search.Prior([0, 0, 1, 0], True))
+    skip = (record.metric, record.hyp, record.has_counter, record.nodes, record.skips)
+    skip_ok = skip == (737, [0, 0, 0, 0], [1, 1, 0, 0], 2, 1)
+    report("directed ties", leaf_ok and skip_ok,
+           f"leaf tie between ranks 0 and 2 gives (H, hyp, has_counter, diff, nodes) {leaf} (need (1024, [0, 1, 0, 1], "
+           f"[1, 1, 1, 1], [0, 1024, 1024, 1024], 1)); child whose full metric equals the radius gives (H, hyp, "
+           f"has_counter, nodes, skips) {skip} (need (737, [0, 0, 0, 0], [1, 1, 0, 0], 2, 1))")
+
+
 def extreme_context(rng, levels, mod):
     """Engine inputs at the limits of their formats."""
     rd = [(1 << 17) - 1] * levels
@@ -594,6 +617,7 @@ def main():
     started = time.time()
     check_weight(args)
     check_directed(args)
+    check_ties(args)
     check_widths(args)
     check_map(args)
     check_plain(args)
