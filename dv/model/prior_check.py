@@ -62,7 +62,8 @@ def random_symbols(rng, mods):
         size = pam.pam_size(mod)
         index_i, index_q = (int(v) for v in rng.integers(0, size, 2))
         indices.append((index_i, index_q))
-        values.append(complex(pam.level_value(index_i, size), pam.level_value(index_q, size)) * pam.unit_energy_scale(mod))
+        point = complex(pam.level_value(index_i, size), pam.level_value(index_q, size))
+        values.append(point * pam.unit_energy_scale(mod))
     return indices, np.array(values)
 
 
@@ -139,6 +140,7 @@ def check_weight(args):
     rng = np.random.default_rng(args.seed + 7)
     worst_scale = 0.0
     worst_clip = 0.0
+    worst_large = 0.0
     contexts = 0
     saturated = 0
     for _ in range(args.weight_channels):
@@ -160,14 +162,17 @@ def check_weight(args):
         # Allow the rounding of prior_w and the clip distance, and 2^-11 for the job constants
         scale = context.scale_mant * 2.0 ** (context.scale_exp - 15)
         error = abs(context.prior_w * 2.0 ** -24 * scale - 1)
-        worst_scale = max(worst_scale, error / (0.5 / context.prior_w + 2.0 ** -11))
+        if context.prior_w >= 1 << 20:
+            worst_large = max(worst_large, error)
+        worst_scale = max(worst_scale, error / (0.5 / (context.prior_w - 0.5) + 2.0 ** -11))
         exact = desc.llr_clip * context.prior_w / 256
         error = abs(context.clip_dist - exact)
         worst_clip = max(worst_clip, error / (0.5 + desc.llr_clip / 512 + exact * 2.0 ** -11))
     report("a priori weight", contexts > 0 and worst_scale <= 1 and worst_clip <= 1,
            f"{contexts} contexts of random N0, LLR scale, clip and channel gain ({saturated} with a saturated or zero "
-           f"constant left out): |prior_w * 2^-24 * s - 1| at most {worst_scale:.2f} of its bound 0.5 / prior_w + "
-           f"2^-11, |clip_dist - clip * prior_w / 256| at most {worst_clip:.2f} of its bound 0.5 + clip / 512 + "
+           f"constant left out): |prior_w * 2^-24 * s - 1| at most {worst_scale:.2f} of its bound 0.5 / (prior_w - "
+           f"0.5) + 2^-11 ({worst_large:.1e} where prior_w is 2^20 or more), |clip_dist - clip * prior_w / 256| "
+           f"at most {worst_clip:.2f} of its bound 0.5 + clip / 512 + "
            f"2^-11 of the value (need 1 or less)")
 
 
@@ -264,7 +269,7 @@ def check_plain(args):
               f"{time.time() - started:.0f} s")
     if mismatches:
         detail += "; first: " + ", ".join(mismatches[:5])
-    report("plain jobs against the release model", not mismatches, detail)
+    report("plain jobs against the release model", not mismatches and counts["vectors"] > 0, detail)
 
 
 MAP_CASES = [
@@ -302,6 +307,7 @@ def check_map(args):
     saturation_differs = 0
     saturated_bits = 0
     saturated_clip_differs = 0
+    saturated_widen_differs = 0
     largest_w = 0
     for case in range(args.map_vectors):
         mods = list(MAP_CASES[case % len(MAP_CASES)])
@@ -377,6 +383,8 @@ def check_map(args):
                 ideal_bits += len(llr)
                 if ctx.clip == CLIP_MAX:
                     saturated_clip_differs += differs
+                elif widen == search.PENALTY_LIMIT - 1:
+                    saturated_widen_differs += differs
             saturated_bits += len(llr)
             saturation_differs += sum(int(a != b) for a, b in zip(llr, saturated))
         if vectors % 200 == 0:
@@ -393,8 +401,9 @@ def check_map(args):
            f"{saturated_bits} LLRs of the T = 16 vectors, {saturation_differs} change when D is saturated at 255")
     print(f"INFO soft output against unclipped exhaustive gaps, vectors with their context's own prior_w: "
           f"{ideal_differs} of {ideal_bits} LLRs differ from clamp(sigma * D(Lex - H) - L_A) (extrinsic) or "
-          f"sigma * min(clip, D(Lex - H)) (posterior), {saturated_clip_differs} of them in contexts whose clip distance "
-          f"is saturated at 2^24 - 1", flush=True)
+          f"sigma * min(clip, D(Lex - H)) (posterior), {saturated_clip_differs} of them in contexts whose clip "
+          f"distance is saturated at 2^24 - 1 and {saturated_widen_differs} in vectors whose Wa is saturated at "
+          f"2^24 - 1", flush=True)
 
 
 def orthogonal_context(step_llr, llr_scale_nat, clip):
@@ -459,7 +468,7 @@ def check_ties(args):
     leaf = (record.metric, record.hyp, record.has_counter, record.diff, record.nodes)
     leaf_ok = leaf == (1024, [0, 1, 0, 1], [1] * 4, [0, 1024, 1024, 1024], 1)
 
-    # Two QPSK levels, T 1: the root child (+1, -1) has distance 289 and full metric 289 + 448 = H = 737, so it is skipped
+    # Two QPSK levels, T 1: root child (+1, -1) has distance 289 and full metric 289 + 448 = H = 737, so it is skipped
     ctx = search.EngineContext(rc=[[(0, 0), (0, 0)], [(0, 0), (0, 0)]], rd=[step, step], eraw=[step, step],
                                mods=[QPSK, QPSK], clip=1 << 20, layers=[0, 1], prior_w=448 * 256)
     record = search.search([(0, 0), (-256, -step)], ctx, 1, NO_CAP, search.Prior([0, 0, 1, 0], True))
@@ -563,9 +572,11 @@ def check_widths(args):
         controls += 1
 
     detail = (f"{vectors} vectors: jobs with N0 at its largest, LLR scale 1 and clip 127 ({saturated} with prior_w "
-              f"and the clip distance both saturated) and engine inputs at their format limits with every |L_A| = 127, both output modes: "
+              f"and the clip distance both saturated) and engine inputs at their format limits with every "
+              f"|L_A| = 127, both output modes: "
               f"{len(errors)} width assertions; largest C' {largest['clip']} (< 2^25), diff {largest['diff']} "
-              f"(< 2^25), tuple metric {largest['metric']}, full metric over all {leaves} leaves of the smaller trees {largest['leaf']} (both < 2^39 + 2^30); {controls} of 2 over-range controls caught, "
+              f"(< 2^25), tuple metric {largest['metric']}, full metric over all {leaves} leaves of the smaller trees "
+              f"{largest['leaf']} (both < 2^39 + 2^30); {controls} of 2 over-range controls caught, "
               f"{time.time() - started:.0f} s")
     if errors:
         detail += "; first: " + ", ".join(errors[:3])
@@ -601,7 +612,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--reference", default=RELEASE_REVISION, help="git revision of the release model")
     parser.add_argument("--plain-vectors", type=int, default=2000)
-    parser.add_argument("--map-vectors", type=int, default=800)
+    parser.add_argument("--map-vectors", type=int, default=2000)
     parser.add_argument("--width-vectors", type=int, default=40)
     parser.add_argument("--weight-channels", type=int, default=400)
     parser.add_argument("--rate-vectors", type=int, default=10000)
