@@ -383,7 +383,7 @@ def check_map(args):
                 ideal_bits += len(llr)
                 if ctx.clip == CLIP_MAX:
                     saturated_clip_differs += differs
-                elif widen == search.PENALTY_LIMIT - 1:
+                elif widen == search.WIDENING_LIMIT - 1:
                     saturated_widen_differs += differs
             saturated_bits += len(llr)
             saturation_differs += sum(int(a != b) for a, b in zip(llr, saturated))

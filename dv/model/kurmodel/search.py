@@ -15,10 +15,11 @@ DIFF_LIMIT = 1 << 25
 
 # Widths of the metric arithmetic
 COST_LIMIT = 1 << 35
-PENALTY_LIMIT = 1 << 24
-SYMBOL_PENALTY_LIMIT = 1 << 27
-VECTOR_PENALTY_LIMIT = 1 << 30
-METRIC_LIMIT = (1 << 39) + (1 << 30)
+PENALTY_LIMIT = 1 << 31
+WIDENING_LIMIT = 1 << 24
+SYMBOL_PENALTY_LIMIT = 1 << 34
+VECTOR_PENALTY_LIMIT = 1 << 37
+METRIC_LIMIT = (1 << 39) + (1 << 37)
 PRIOR_MAX = 127
 
 
@@ -144,11 +145,12 @@ def _tables(ctx):
 
 def bit_penalties(prior, prior_w):
     """Per-bit penalties pi_j and the widening Wa of one vector, Q.16."""
-    penalties = [min((abs(value) * prior_w + 128) >> 8, PENALTY_LIMIT - 1) for value in prior.llrs]
+    penalties = [(abs(value) * prior_w + 128) >> 8 for value in prior.llrs]
+    assert max(penalties, default=0) < PENALTY_LIMIT
     if prior.posterior or not prior.llrs:
         return penalties, 0
     largest = max(abs(value) for value in prior.llrs)
-    return penalties, min((largest * prior_w + 128) >> 8, PENALTY_LIMIT - 1)
+    return penalties, min((largest * prior_w + 128) >> 8, WIDENING_LIMIT - 1)
 
 
 def disagrees(bit, value):
