@@ -630,7 +630,9 @@ whole and counts in the stop position, and a vector cut by TLAST or by a
 start marker does not. Such a marker is left in place for the next job. If
 the job's last beat arrives without TLAST, the job ends with the prior long
 error after its last vector, and the rest of that frame is dropped by the
-next job.
+next job. The block raises that error when it accepts the beat, before the
+job's last vector can be admitted, so it is always kept before the code
+freezes.
 
 Once the a priori of every vector below the job's kept stop position (see
 `Errors`_) has arrived, the job takes or drops no further beat, whichever
@@ -840,6 +842,10 @@ exceed the admitted count and is reported in ``emitted``.
 How many vectors are admitted while the egress is held depends on the
 block's internal buffers and is not specified. The stop position that an
 abort records under egress backpressure therefore depends on timing too.
+Likewise, an abort that takes effect while the ingress frame is still being
+checked at a kept a priori code (see `Errors`_) wins the tie at that stop
+position and ends the check, so the code is 8 or a stream code depending on
+when the abort is written.
 
 Events in one cycle
 -------------------
