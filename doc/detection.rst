@@ -162,14 +162,15 @@ cost ``c`` never decreases with the rank, because ``X`` is
 ``Rd * E * (x - A/E)^2`` plus a term independent of x, and the order is
 sorted by distance to ``A/E``.
 
-For the leaf search the engine also needs, for each bit b of a dimension
-(b = 0 is the most significant), the flipped index ``f(b)``: the first index
-in the order whose Gray bit b differs from that of ``k0``.
+The leaf search also uses, for each bit b of a dimension (b = 0 is the most
+significant), the flipped index ``f(b)``: the first index in the order whose
+Gray bit b differs from that of ``k0``.
 
-Both are kept per PAM in the generated constant package
-``kur_pam_tables_pkg`` (sequence by ``k0``, side and rank, flipped index by
-``k0``, side and bit), written by ``rtl/gen/gen_pam_tables.py`` from the rule
-above.
+The generated constant package ``kur_pam_tables_pkg``, written by
+``rtl/gen/gen_pam_tables.py`` from the rule above, holds per PAM the
+sequence by ``k0``, side and rank, and the rank of every index by ``k0`` and
+side. The engine finds ``f(b)`` and the leaf minima of `Leaf resolution`_
+from the ranks.
 
 Two-dimensional order
 ---------------------
@@ -443,18 +444,18 @@ These hold for every vector that is not aborted:
   the hypothesis (exhaustive clipped max-log).
 * With every a priori LLR zero, every record equals that of the same vector
   in a job without the flag.
+* The tuple is sorted, ``Rad`` never grows, and no node whose full metric is
+  below ``Rad`` when its level is considered is ever passed over, because
+  the order of children within a level is exact and the distance-only metric
+  bounds the full metric of every later child.
+* Every step counts one node, and the node count never exceeds the cap.
 
-The invariant leaves open whether a counter at or beyond ``C'`` is returned
-as ``diff = C'`` or without ``has_counter``. The two give the same LLR when
-the posterior magnitude of ``C'`` (:doc:`dispatch`) is at least
+The second invariant leaves open whether a counter at or beyond ``C'`` is
+returned as ``diff = C'`` or without ``has_counter``. The two give the same
+LLR when the posterior magnitude of ``C'`` (:doc:`dispatch`) is at least
 ``clip + |La|``. That holds unless the metric is coarse, with a clip distance
 of a few hundred LSB of Q.16, and then the LLR of such a bit can differ by a
 few LSB between the search and an exhaustive reference.
-* The tuple is sorted, ``Rad`` never grows, and no node whose metric is
-  below ``Rad`` when its level is considered is ever skipped, because the
-  order of children within a level is exact.
-* Every step that visits a node counts it, and the node count never exceeds
-  the cap.
 
 Engine interface
 ----------------
@@ -544,15 +545,24 @@ it, and the other stages read it through that module's ports.
    * - ``kur_tse_cancel``
      - 1 to 3
      - received vector, visited symbols and staircases, cancellation, slicing
-       and the four cost tables (``kur_tse_cost``, ``kur_tse_slice``)
+       and the four cost tables (``kur_tse_cost``, ``kur_tse_slice``), and
+       the path's a priori LLRs with the penalties of the selected level and
+       the level below (``kur_tse_prior``)
    * - ``kur_tse_update``
-     - 4 and 5
-     - corner search (``kur_tse_corner``), first child, leaf candidates,
-       counter radius, and the write-back of level state, tuple, hypothesis,
-       counters (``kur_tse_leaf``) and radius
+     - 3 to 5
+     - corner search (``kur_tse_corner``), leaf minima over every index
+       (``kur_tse_nearest``), first child, leaf candidates, counter radius,
+       and the write-back of level state, tuple, hypothesis, counters
+       (``kur_tse_leaf``) and radius
    * - ``kur_tse_record``
      - after 0
      - packing of the ending path's record, the result FIFO and the beats
    * - ``kur_tse_ctx``
      - 0 to 1
-     - copy of every context slot, written by the broadcast
+     - copy of every context slot, written by the broadcast, with each
+       level's first a priori byte (``o(perm[l])``, from the broadcast's
+       ``layer`` and ``mod``) and the slot's ``prior_w``
+
+The step module also keeps each path's ``C'`` and ``Wa``. A start is held in
+a staging register and copied into the path's a priori store at the step in
+which the path starts, after the previous vector's last step has read it.
