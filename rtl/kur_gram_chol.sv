@@ -281,7 +281,7 @@ module kur_gram_chol
   logic signed [BlockExpW-1:0] block_exp;
   logic [ScaleMantW-1:0] scale_mant;
   logic signed [ScaleExpW-1:0] scale_exp;
-  logic [DiffW-1:0] clip_dist;
+  logic [ClipW-1:0] clip_dist;
   logic [Layers-1:0][WeightW-1:0] weight;
 
   kur_gram_norm u_norm (

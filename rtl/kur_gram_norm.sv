@@ -27,7 +27,7 @@ module kur_gram_norm
     output logic signed [ BlockExpW-1:0]              block_exp_o,
     output logic        [ScaleMantW-1:0]              scale_mant_o,
     output logic signed [ ScaleExpW-1:0]              scale_exp_o,
-    output logic        [     DiffW-1:0]              clip_dist_o
+    output logic        [     ClipW-1:0]              clip_dist_o
 );
 
   localparam int unsigned QW = AccW + 9;
@@ -265,7 +265,7 @@ module kur_gram_norm
   end
 
   // Clip distance in Q8.16 from the job's float
-  function automatic logic [DiffW-1:0] clip_convert(logic [15:0] mant, logic signed [ExpW:0] shift);
+  function automatic logic [ClipW-1:0] clip_convert(logic [15:0] mant, logic signed [ExpW:0] shift);
     logic [63:0] wide;
     if (shift > 0) begin
       wide = (64'(mant) + ((64'd1 << shift) >> 1)) >> shift;
@@ -274,8 +274,8 @@ module kur_gram_norm
     end else begin
       wide = 64'(mant) << (-shift);
     end
-    if (wide > 64'((1 << DiffW) - 1)) return '1;
-    return DiffW'(wide);
+    if (wide > 64'((1 << ClipW) - 1)) return '1;
+    return ClipW'(wide);
   endfunction
 
 endmodule

@@ -113,8 +113,17 @@ package kur_pkg;
   // absolute partial and leaf metrics: unsigned Q24.16, exact for any input
   localparam int unsigned MetricW = 40;
   localparam int unsigned MetricF = 16;
-  // counter-minus-hypothesis differences and the sphere-clip distance: Q8.16
-  localparam int unsigned DiffW = 24;
+  // sphere-clip distance C: unsigned Q8.16
+  localparam int unsigned ClipW = 24;
+  // a priori penalty of one bit and the extrinsic widening: unsigned Q8.16
+  localparam int unsigned PenaltyW = 24;
+  // counter-minus-hypothesis differences up to C plus the widening: Q9.16
+  localparam int unsigned DiffW = ClipW + 1;
+  // a priori weight w per context: unsigned Q8.24 metric units per LLR LSB
+  localparam int unsigned PriorWeightW = 32;
+  localparam int unsigned PriorWeightF = 24;
+  // largest a priori LLR magnitude of a vector
+  localparam int unsigned LlrMagW = LlrW - 1;
   // LLR scale: unsigned mantissa times two to a signed exponent
   localparam int unsigned ScaleMantW = 16;
   localparam int unsigned ScaleExpW = 8;
@@ -150,7 +159,10 @@ package kur_pkg;
     CodeStreamTag = 4'd5,
     CodeStreamShort = 4'd6,
     CodeStreamLong = 4'd7,
-    CodeAborted = 4'd8
+    CodeAborted = 4'd8,
+    CodePriorTag = 4'd9,
+    CodePriorShort = 4'd10,
+    CodePriorLong = 4'd11
   } code_e;
 
   // ---------------------------------------------------------------------------
@@ -276,6 +288,8 @@ package kur_pkg;
     logic [BudgetW-1:0] credit_limit;
     logic [15:0] beta;
     logic [15:0] pivot_threshold;
+    logic prior;
+    logic posterior;
   } job_t;
 
   // Error event raised by a unit; the job unit keeps the smallest stop
@@ -354,7 +368,8 @@ package kur_pkg;
     logic signed [BlockExpW-1:0] block_exp;
     logic [ScaleMantW-1:0] scale_mant;
     logic signed [ScaleExpW-1:0] scale_exp;
-    logic [DiffW-1:0] clip_dist;
+    logic [ClipW-1:0] clip_dist;
+    logic [PriorWeightW-1:0] prior_w;
     logic [15:0] beta;
   } ctx_bcast_t;
 
@@ -414,6 +429,8 @@ package kur_pkg;
     logic [CtxW-1:0] ctx;
     logic [BudgetW-1:0] cap;
     z_cplx_t [MaxLayers-1:0] z;
+    logic [MaxBits-1:0][LlrW-1:0] la;
+    logic [LlrMagW-1:0] a_max;
   } tse_start_t;
 
   // Result record beat: 16 bit entries in tree order, leaf level first
@@ -425,6 +442,7 @@ package kur_pkg;
     logic [BudgetW-1:0] nodes;
     logic first;
     logic last;
+    logic empty;
     logic [ResultBitsPerBeat-1:0] hyp;
     logic [ResultBitsPerBeat-1:0] has_counter;
     logic [ResultBitsPerBeat-1:0][DiffW-1:0] diff;
@@ -438,6 +456,12 @@ package kur_pkg;
     logic [BudgetW-1:0] credit;
     logic [RobDataW-1:0] llr;
   } rob_wr_t;
+
+  // A priori LLRs of one vector for the slot store, original layer order
+  typedef struct packed {
+    logic [SlotW-1:0] slot;
+    logic [MaxBits-1:0][LlrW-1:0] la;
+  } prior_wr_t;
 
   // One egress beat with its keep mask and end-of-vector flag
   typedef struct packed {

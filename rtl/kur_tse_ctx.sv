@@ -99,7 +99,7 @@ module kur_tse_ctx
       write_ctx_q <= beat_q.ctx;
       write_level_q <= beat_q.level;
       write_row_q <= beat_q.r;
-      write_clip_q <= beat_q.clip_dist;
+      write_clip_q <= DiffW'(beat_q.clip_dist);
       write_mod_q <= beat_q.mod;
       write_diag_q <= beat_q.r[beat_q.level].re;
       write_slice_q <= slice_clamped;
