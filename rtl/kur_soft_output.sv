@@ -6,12 +6,13 @@ module kur_soft_output
     parameter cfg_t Cfg = DefaultCfg,
     parameter type bcast_t = kur_pkg::ctx_bcast_t,
     parameter type res_t = kur_pkg::res_beat_t,
-    parameter type wr_t = kur_pkg::rob_wr_t
+    parameter type wr_t = kur_pkg::rob_wr_t,
+    parameter type prior_t = kur_pkg::prior_wr_t
 ) (
     input logic clk_i,
     input logic rst_ni,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the modulation, layer and clip fields of the shared structs are used
+    // Only the modulation, layer, clip and a priori fields of the shared structs are used
     input job_t job_i,
 
     input logic   bcast_valid_i,
@@ -21,6 +22,9 @@ module kur_soft_output
     input  logic res_valid_i,
     output logic res_ready_o,
     input  res_t res_i,
+
+    input logic   prior_wr_valid_i,
+    input prior_t prior_wr_i,
 
     output logic rob_wr_valid_o,
     output wr_t  rob_wr_o,
@@ -45,6 +49,12 @@ module kur_soft_output
   localparam int unsigned Contexts = Cfg.num_contexts;
   localparam int unsigned ExponentW = ScaleExpW + 1;
   localparam int unsigned ScaleFractionBits = 31;
+  localparam int unsigned Slots = Cfg.rob_depth;
+  localparam int unsigned SlotIdxW = (Slots > 1) ? $clog2(Slots) : 1;
+  localparam int unsigned LowW = LlrW + 1;
+  localparam int unsigned BiasW = LlrW + 2;
+  localparam int unsigned SumW = BiasW + 1;
+  localparam int unsigned ValueW = SumW - 1;
 
   // ---------------------------------------------------------------------------
   // Context tables
@@ -120,7 +130,7 @@ module kur_soft_output
   assign layer_start = {layer_start_q, PairW'(0)};
 
   // ---------------------------------------------------------------------------
-  // Stage 0: accept a beat, multiply, place the levels
+  // Stage 0: accept a beat, multiply, place the levels, read the slot store
   // ---------------------------------------------------------------------------
 
   logic ready_q;
@@ -133,6 +143,9 @@ module kur_soft_output
   logic [SlotW-1:0] beat_slot;
   logic [CtxW-1:0] beat_ctx;
   logic [BudgetW-1:0] beat_credit;
+  logic extrinsic;
+  logic prior_read;
+  logic [RobDataW-1:0] prior_row;
 
   logic [MaxLayers-1:0][HalfBitsW-1:0] level_pairs;
   // verilator lint_off UNUSEDSIGNAL
@@ -173,6 +186,24 @@ module kur_soft_output
     end
   end
 
+  // Take the LLRs off the posterior only in extrinsic output
+  assign extrinsic  = job_i.prior && !job_i.posterior;
+  assign prior_read = accept && extrinsic;
+
+  // A priori LLRs of each reorder slot, written at hand-off
+  kur_ram_1r1w #(
+      .Width(RobDataW),
+      .Depth(Slots)
+  ) u_prior_store (
+      .clk_i(clk_i),
+      .wr_en_i(prior_wr_valid_i),
+      .wr_addr_i(SlotIdxW'(prior_wr_i.slot)),
+      .wr_data_i(prior_wr_i.la),
+      .rd_en_i(prior_read),
+      .rd_addr_i(SlotIdxW'(beat_slot)),
+      .rd_data_o(prior_row)
+  );
+
   // Find where each level sits in the record and in the row
   always_comb begin
     automatic logic [PairW-1:0] tree_start = '0;
@@ -191,6 +222,8 @@ module kur_soft_output
   logic s1_valid_q;
   logic s1_first_q;
   logic s1_last_q;
+  logic s1_empty_q;
+  logic s1_extrinsic_q;
   logic [BeatW-1:0] s1_beat_q;
   logic [SlotW-1:0] s1_slot_q;
   logic [CtxW-1:0] s1_ctx_q;
@@ -217,6 +250,8 @@ module kur_soft_output
     if (accept) begin
       s1_first_q <= res_i.first;
       s1_last_q <= res_i.last;
+      s1_empty_q <= res_i.empty;
+      s1_extrinsic_q <= extrinsic;
       s1_beat_q <= beat_index;
       s1_slot_q <= beat_slot;
       s1_ctx_q <= beat_ctx;
@@ -235,21 +270,27 @@ module kur_soft_output
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 1: scale by the exponent, map row pairs to lanes
+  // Stage 1: scale by the exponent, map row pairs to lanes, pick the a priori
+  // LLR of each lane
   // ---------------------------------------------------------------------------
 
   logic [Lanes-1:0] scaled_over;
-  logic [Lanes-1:0][LlrW-1:0] scaled_low;
+  logic [Lanes-1:0][LowW-1:0] scaled_low;
   logic [RowPairs-1:0] pair_take;
   logic [RowPairs-1:0][LanePairW-1:0] pair_lane;
+  logic [LanePairs-1:0][PairW-1:0] lane_row_pair;
+  logic [RowPairs-1:0][1:0][LlrW-1:0] prior_pairs;
+  logic [Lanes-1:0][BiasW-1:0] bias;
 
-  // Keep one fraction bit below the result for rounding
+  // Keep one fraction bit below the result for rounding, and magnitudes up
+  // to 256, since an a priori LLR can bring a D of up to 253 back inside the
+  // clip
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       automatic logic [ShiftedW-2:0] widened = (ShiftedW - 1)'(s1_product_q[lane]) << s1_left_q;
       automatic logic [ShiftedW-1:0] shifted = {widened, 1'b0} >> s1_right_q;
-      scaled_over[lane] = |shifted[ShiftedW-1:LlrW];
-      scaled_low[lane]  = shifted[LlrW-1:0];
+      scaled_over[lane] = |shifted[ShiftedW-1:LowW];
+      scaled_low[lane]  = shifted[LowW-1:0];
     end
   end
 
@@ -273,16 +314,55 @@ module kur_soft_output
     end
   end
 
+  // Find the row pair of each lane pair; lanes past the record find none
+  always_comb begin
+    for (int lane_pair = 0; lane_pair < LanePairs; lane_pair++) begin
+      automatic logic [  PairW:0] entry = (PairW + 1)'({s1_beat_q, LanePairW'(lane_pair)});
+      automatic logic [PairW-1:0] target = '0;
+      for (int level = 0; level < MaxLayers; level++) begin
+        automatic logic [PairW:0] tree_start = (PairW + 1)'(s1_level_tree[level]);
+        automatic logic [PairW:0] offset = entry - tree_start;
+        if (entry >= tree_start && offset < (PairW + 1)'(s1_level_pairs_q[level])) begin
+          target = target | (s1_level_row_q[level] + PairW'(offset));
+        end
+      end
+      lane_row_pair[lane_pair] = target;
+    end
+  end
+
+  assign prior_pairs = prior_row;
+
+  // Fold the rounding half, the sign and the a priori LLR into one addend,
+  // 1 - 2 g La, so that half of the scaled value plus it gives D - g La.
+  // The store's rows may be unknown, so zero stands in for them outside
+  // extrinsic output.
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      automatic logic [ LlrW-1:0] prior = '0;
+      automatic logic [BiasW-1:0] twice;
+      if (s1_extrinsic_q) begin
+        prior = prior_pairs[lane_row_pair[lane/2]][lane%2];
+      end
+      if (prior == 8'h80) begin
+        prior = 8'h81;
+      end
+      twice = {prior[LlrW-1], prior, 1'b0};
+      bias[lane] = s1_hyp_q[lane] ? BiasW'(1) + twice : BiasW'(1) - twice;
+    end
+  end
+
   logic s2_valid_q;
   logic s2_first_q;
   logic s2_last_q;
+  logic s2_empty_q;
   logic [SlotW-1:0] s2_slot_q;
   logic [CtxW-1:0] s2_ctx_q;
   logic [BudgetW-1:0] s2_credit_q;
   logic [Lanes-1:0] s2_hyp_q;
   logic [Lanes-1:0] s2_counter_q;
   logic [Lanes-1:0] s2_over_q;
-  logic [Lanes-1:0][LlrW-1:0] s2_low_q;
+  logic [Lanes-1:0][LowW-1:0] s2_low_q;
+  logic [Lanes-1:0][BiasW-1:0] s2_bias_q;
   logic [RowPairs-1:0] s2_take_q;
   logic [RowPairs-1:0][LanePairW-1:0] s2_lane_q;
 
@@ -298,6 +378,7 @@ module kur_soft_output
     if (s1_valid_q) begin
       s2_first_q <= s1_first_q;
       s2_last_q <= s1_last_q;
+      s2_empty_q <= s1_empty_q;
       s2_slot_q <= s1_slot_q;
       s2_ctx_q <= s1_ctx_q;
       s2_credit_q <= s1_credit_q;
@@ -305,32 +386,48 @@ module kur_soft_output
       s2_counter_q <= s1_counter_q;
       s2_over_q <= scaled_over;
       s2_low_q <= scaled_low;
+      s2_bias_q <= bias;
       s2_take_q <= pair_take;
       s2_lane_q <= pair_lane;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: round, clip, sign, gather into the row
+  // Stage 2: round, take off the a priori LLR, clip, sign, gather into the row
   // ---------------------------------------------------------------------------
 
   logic [LlrW-1:0] clip;
+  logic signed [ValueW-1:0] clip_high;
+  logic signed [ValueW-1:0] clip_low;
   logic [Lanes-1:0][LlrW-1:0] llr;
   logic [RowPairs-1:0][2*LlrW-1:0] row_q;
   logic [RowPairs-1:0][2*LlrW-1:0] row_next;
 
   assign clip = LlrW'(job_i.llr_clip);
+  assign clip_high = ValueW'(clip);
+  assign clip_low = -clip_high;
 
+  // Clip D - g La and give it the sign g. A D of 256 or more or a missing
+  // counter-hypothesis lies beyond the clip whatever the a priori LLR.
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      automatic logic [  LlrW:0] rounded = ({1'b0, s2_low_q[lane]} + 1'b1) >> 1;
-      automatic logic [LlrW-1:0] magnitude;
-      if (!s2_counter_q[lane] || s2_over_q[lane] || (rounded > (LlrW + 1)'(clip))) begin
-        magnitude = clip;
+      automatic logic signed [SumW-1:0] low = SumW'(s2_low_q[lane]);
+      automatic logic signed [SumW-1:0] addend = SumW'($signed(s2_bias_q[lane]));
+      automatic logic signed [SumW-1:0] sum = low + addend;
+      automatic logic signed [ValueW-1:0] value = ValueW'(sum >>> 1);
+      automatic logic [LlrW-1:0] clipped;
+      if (!s2_counter_q[lane] || s2_over_q[lane] || (value > clip_high)) begin
+        clipped = clip;
+      end else if (value < clip_low) begin
+        clipped = -clip;
       end else begin
-        magnitude = rounded[LlrW-1:0];
+        clipped = value[LlrW-1:0];
       end
-      llr[lane] = s2_hyp_q[lane] ? -magnitude : magnitude;
+      if (s2_empty_q) begin
+        llr[lane] = '0;
+      end else begin
+        llr[lane] = s2_hyp_q[lane] ? -clipped : clipped;
+      end
     end
   end
 
@@ -381,14 +478,20 @@ module kur_soft_output
 
 `ifndef SYNTHESIS
   logic in_record_q;
+  logic empty_hold_q;
+  logic [SlotW-1:0] read_slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_record_q <= 1'b0;
+      in_record_q  <= 1'b0;
+      empty_hold_q <= 1'b0;
     end else if (accept) begin
-      in_record_q <= !res_i.last;
+      in_record_q  <= !res_i.last;
+      empty_hold_q <= res_i.empty;
     end
   end
+
+  assign read_slot = in_record_q ? slot_hold_q : res_i.slot;
 
   initial
     assert (Lanes % 2 == 0 && MaxBits % Lanes == 0)
@@ -407,6 +510,19 @@ module kur_soft_output
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) clip <= 8'd127)
   else $error("kur_soft_output: clip above the 8-bit range");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   accept && !res_i.first |-> res_i.empty == empty_hold_q)
+  else $error("kur_soft_output: empty flag differs between beats of a record");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> job_i.prior || !job_i.posterior)
+  else $error("kur_soft_output: posterior output in a job without a priori LLRs");
+
+  // A store write lands after the read of the same cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   extrinsic && prior_wr_valid_i && (accept || in_record_q)
+                   |-> SlotIdxW'(prior_wr_i.slot) != SlotIdxW'(read_slot))
+  else $error("kur_soft_output: slot store written at the slot of the record being read");
 
 `endif
 

@@ -444,6 +444,14 @@ module kur_top
   logic rob_wr_valid;
   rob_wr_t rob_wr;
 
+  // Slot-store writes of the a priori LLRs; held off until the dispatcher
+  // hands them over
+  logic prior_wr_valid;
+  prior_wr_t prior_wr;
+
+  assign prior_wr_valid = 1'b0;
+  assign prior_wr = '0;
+
   logic dispatch_idle;
 
   kur_dispatch #(
@@ -506,6 +514,8 @@ module kur_top
       .res_valid_i(res_valid),
       .res_ready_o(res_ready),
       .res_i(res),
+      .prior_wr_valid_i(prior_wr_valid),
+      .prior_wr_i(prior_wr),
       .rob_wr_valid_o(rob_wr_valid),
       .rob_wr_o(rob_wr),
       .release_valid_o(so_release_valid),
