@@ -55,6 +55,7 @@ module kur_soft_output
   localparam int unsigned BiasW = LlrW + 2;
   localparam int unsigned SumW = BiasW + 1;
   localparam int unsigned ValueW = SumW - 1;
+  localparam logic [LlrW-1:0] LlrLowest = {1'b1, {(LlrW - 1) {1'b0}}};
 
   // ---------------------------------------------------------------------------
   // Context tables
@@ -333,9 +334,9 @@ module kur_soft_output
   assign prior_pairs = prior_row;
 
   // Fold the rounding half, the sign and the a priori LLR into one addend,
-  // 1 - 2 g La, so that half of the scaled value plus it gives D - g La.
-  // The store's rows may be unknown, so zero stands in for them outside
-  // extrinsic output.
+  // 1 - 2 g La. With the scaled value in half LSBs, their sum halved and
+  // rounded down is D - g La. The store's rows may be unknown, so zero stands
+  // in for them outside extrinsic output.
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       automatic logic [ LlrW-1:0] prior = '0;
@@ -343,8 +344,8 @@ module kur_soft_output
       if (s1_extrinsic_q) begin
         prior = prior_pairs[lane_row_pair[lane/2]][lane%2];
       end
-      if (prior == 8'h80) begin
-        prior = 8'h81;
+      if (prior == LlrLowest) begin
+        prior = LlrLowest + 1'b1;
       end
       twice = {prior[LlrW-1], prior, 1'b0};
       bias[lane] = s1_hyp_q[lane] ? BiasW'(1) + twice : BiasW'(1) - twice;
