@@ -115,8 +115,10 @@ package kur_pkg;
   localparam int unsigned MetricF = 16;
   // sphere-clip distance C: unsigned Q8.16
   localparam int unsigned ClipW = 24;
-  // a priori penalty of one bit and the extrinsic widening: unsigned Q8.16
-  localparam int unsigned PenaltyW = 24;
+  // a priori penalty of one bit, never saturated: unsigned Q15.16
+  localparam int unsigned PenaltyW = 31;
+  // extrinsic widening Wa, saturated: unsigned Q8.16
+  localparam int unsigned WideningW = 24;
   // counter-minus-hypothesis differences up to C plus the widening: Q9.16
   localparam int unsigned DiffW = ClipW + 1;
   // a priori weight w per context: unsigned Q8.24 metric units per LLR LSB
@@ -253,6 +255,18 @@ package kur_pkg;
   } ingress_req_t;
 
   typedef struct packed {logic tready;} ingress_rsp_t;
+
+  // A priori stream: egress layout, ingress framing
+  localparam int unsigned PriorDataW = 256;
+
+  typedef struct packed {
+    logic tvalid;
+    logic [PriorDataW-1:0] tdata;
+    logic tlast;
+    ingress_user_t tuser;
+  } prior_req_t;
+
+  typedef struct packed {logic tready;} prior_rsp_t;
 
   typedef struct packed {
     logic tvalid;
