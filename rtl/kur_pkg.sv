@@ -471,6 +471,12 @@ package kur_pkg;
     logic [RobDataW-1:0] llr;
   } rob_wr_t;
 
+  // Head of the a priori FIFO: one vector's LLRs in original layer order
+  typedef struct packed {
+    logic [MaxBits-1:0][LlrW-1:0] la;
+    logic [LlrMagW-1:0] a_max;
+  } prior_head_t;
+
   // A priori LLRs of one vector for the slot store, original layer order
   typedef struct packed {
     logic [SlotW-1:0] slot;
