@@ -39,8 +39,8 @@ In each cycle in which the head can be handed off, the dispatcher asserts
 ``start_valid_o`` for exactly one engine whose ``start_ready_i`` is high,
 chosen round robin starting after the engine served last, and the transfer
 takes place in that cycle. ``start_o`` is shared by all engines and carries
-the vector's ``seq``, ``slot``, ``ctx``, ``cap`` and ``z``. At most one vector
-is handed off per cycle.
+the vector's ``seq``, ``slot``, ``ctx``, ``cap`` and ``z``, and its a priori
+(see `A priori LLRs`_). At most one vector is handed off per cycle.
 
 Note that ``start_valid_o`` is a grant: it depends combinationally on
 ``start_ready_i`` and is never raised towards an engine whose ready is low.
@@ -49,6 +49,53 @@ register and registers ``start_valid_o`` and ``start_o`` at its input. An
 engine raises its ready when one of its paths will be idle, or will end at
 its cap, in the cycle after the hand-off, and that path takes the vector from
 the engine's input register.
+
+A priori LLRs
+~~~~~~~~~~~~~
+
+In a job whose descriptor sets ``prior`` (:doc:`interface`), ``start_o``
+carries the vector's a priori LLRs for the search of :doc:`detection` in two
+fields:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 76
+
+   * - Field
+     - Bits
+     - Value
+   * - ``la``
+     - 512
+     - the vector's a priori LLRs in the layout of the a priori stream of
+       :doc:`interface` (original layer order), byte i in bits
+       ``[8i+7:8i]``, bytes at or above B zero
+   * - ``a_max``
+     - 7
+     - the largest ``|L_A|`` over the vector's B bytes, with -128 counted as
+       127
+
+B is the job's bytes per vector, as in `Reorder buffer and release`_. The
+dispatcher takes both fields from the head of the a priori FIFO of the prior
+unit (``kur_prior``) and pops it at the hand-off. The FIFO holds a vector's
+a priori from before its admission, and hand-off is in vector order, so the
+head always belongs to vector v and a hand-off never waits for it. In a job
+without ``prior`` both fields are zero, whatever the FIFO and the slot store
+hold.
+
+At the hand-off the dispatcher also writes ``la`` into row ``v mod D`` of the
+slot store, a 1R1W RAM of 128 rows of 512 bits placed beside the soft-output
+unit, which reads the row of a record's slot for the extrinsic output (see
+`Soft output`_). The store is not cleared, because every row is written at a
+hand-off before it is read.
+
+Neither the FIFO nor the slot store narrows the reorder window. A row of the
+slot store is written when its reorder slot is free and is read before the
+vector's reorder write, so it adds no wait. The FIFO frees vector v's entry
+at v's hand-off, and the a priori of vector ``v + 128`` needs that entry.
+The MAC array, the solver and the queue hold far fewer than 128 vectors
+between admission and hand-off, so the FIFO holds back admission only when
+the a priori stream is late, and not a vector that the reorder window would
+let through.
 
 Node-budget ledger
 ~~~~~~~~~~~~~~~~~~
@@ -170,35 +217,59 @@ The unit accepts one result beat per cycle (16 LLRs) and never stalls:
 LLR of one bit
 ~~~~~~~~~~~~~~
 
-For each bit of the record, with ``d`` its unsigned 24-bit ``diff`` entry
+For each bit of the record, with ``d`` its unsigned 25-bit ``diff`` entry
 taken as an integer (the counter-hypothesis metric minus the hypothesis
-metric, in units of 2^-16), ``h`` its ``hyp`` bit, ``m`` and ``e`` the
-mantissa ``scale_mant`` and signed exponent ``scale_exp`` of the vector's
-context, and ``clip`` the job's ``llr_clip``:
+metric, in units of 2^-16), ``m`` and ``e`` the mantissa ``scale_mant`` and
+signed exponent ``scale_exp`` of the vector's context, and ``clip`` the
+job's ``llr_clip``, the posterior magnitude is
+
+``D = floor(d * m * 2^(e - 31) + 1/2)``
+
+and the sign ``g`` is +1 when the bit's ``hyp`` is 0 and -1 when it is 1. The
+LLR is then:
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 34 66
 
    * - Case
      - LLR
-   * - ``has_counter`` set
-     - magnitude ``min(clip, floor(d * m * 2^(e - 31) + 1/2))``
+   * - ``empty`` set
+     - 0
    * - ``has_counter`` clear
-     - magnitude ``clip``
-   * - sign
-     - ``+magnitude`` when ``h`` is 0, ``-magnitude`` when ``h`` is 1
+     - ``g * clip``
+   * - job without a priori LLRs, or posterior output
+     - ``g * min(clip, D)``
+   * - extrinsic output
+     - ``max(-clip, min(clip, g * D - La))``
 
-The value ``d * m * 2^(e - 31)`` is the metric difference ``d * 2^-16``
-times the context scale ``s = m * 2^(e - 15)`` of :doc:`preprocessing`. It is
-exact before rounding, and the rounding is to nearest with halves rounded up,
-which for these non-negative values is also away from zero. A positive LLR
-means the bit is more likely 0. Because ``clip`` is at most 127, the result
-always fits the 8-bit signed LLR and the 8-bit saturation never changes it.
+``La`` is the bit's a priori LLR, with -128 read as -127. The value
+``d * m * 2^(e - 31)`` is the metric difference ``d * 2^-16`` times the
+context scale ``s = m * 2^(e - 15)`` of :doc:`preprocessing`. It is exact
+before rounding, and the rounding is to nearest with halves rounded up, which
+for these non-negative values is also away from zero. A positive LLR means
+the bit is more likely 0. Because ``clip`` is at most 127, every result fits
+the 8-bit signed LLR and the 8-bit saturation never changes it. A ``D`` of
+254 or more gives ``g * clip`` in every case, so ``D`` can be held in 8 bits
+saturated at 255.
+
+``g * D`` is the posterior LLR of the bit, and the extrinsic LLR takes the a
+priori LLR off it. With a zero ``La`` both outputs equal the LLR of a job
+without the flag. A bit with no counter-hypothesis gets the clipped value
+with the sign of its hypothesis in both output modes, because its exact
+value lies beyond the clip.
 
 A vector whose search ended with no leaf (after an abort) is sent by the
-engine with ``has_counter`` set and ``diff`` zero on every bit, which gives
-all-zero LLRs.
+engine with ``empty`` set, which gives all-zero LLRs in every mode.
+
+A priori LLRs of a vector
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In a job with a priori LLRs the unit reads the vector's LLRs from the slot
+store at the record's ``slot``. They are in original layer order, the order of
+the output row, so byte i of the store row belongs to output byte i. In a job
+without the flag it uses zero and never reads the store, whose rows are
+unknown after reset.
 
 Layer order
 ~~~~~~~~~~~
