@@ -85,6 +85,9 @@ package kur_ctrl_pkg;
   localparam int unsigned DescReserved30W = 8 * 16;
 
   localparam int unsigned DescFlagsDirBit = 0;
+  localparam int unsigned DescFlagsPriorBit = 1;
+  localparam int unsigned DescFlagsPosteriorBit = 2;
+  localparam int unsigned DescFlagsReservedLsb = 3;
   localparam int unsigned MaxVectors = (1 << VecIdxW) - 1;
   localparam int unsigned MinAntennas = 8;
   localparam int unsigned MaxLlrClip = 127;
@@ -106,6 +109,8 @@ package kur_ctrl_pkg;
   } cpl_record_t;
 
   localparam int unsigned CplFlagsDirBit = 0;
+  localparam int unsigned CplFlagsPriorBit = 1;
+  localparam int unsigned CplFlagsPosteriorBit = 2;
 
   // ---------------------------------------------------------------------------
   // Register unit to job unit

@@ -50,6 +50,8 @@ module kur_job
     input err_evt_t pivot_err_i,
     input logic stream_err_valid_i,
     input err_evt_t stream_err_i,
+    input logic prior_err_valid_i,
+    input err_evt_t prior_err_i,
 
     // Progress and close conditions
     input logic egress_commit_i,
@@ -67,8 +69,9 @@ module kur_job
     input logic [5:0] sat_count_i
 );
 
-  localparam int unsigned NumEvents = 4;
-  localparam int unsigned AbortEvent = 3;
+  localparam int unsigned NumEvents = 5;
+  localparam int unsigned PriorEvent = 3;
+  localparam int unsigned AbortEvent = 4;
   localparam logic [3:0] NoErrorRank = 4'hF;
   localparam logic [RingIdxW-1:0] MinRingSize = 2;
 
@@ -310,6 +313,13 @@ module kur_job
         fault: stream_err_i.fault,
         fetch_limit: fetch_limit_of(stream_err_i.stop, stream_err_i.code, job_q.vectors)
     };
+    candidate[PriorEvent] = '{
+        valid: prior_err_valid_i,
+        stop: prior_err_i.stop,
+        code: prior_err_i.code,
+        fault: prior_err_i.fault,
+        fetch_limit: fetch_limit_of(prior_err_i.stop, prior_err_i.code, job_q.vectors)
+    };
     candidate[AbortEvent] = '{
         valid: abort_pending_q,
         stop: vectors_admitted_i,
@@ -320,6 +330,7 @@ module kur_job
     live[0] = candidate[0].valid && (open || (tie_open && (candidate[0].stop == stop_q)));
     live[1] = candidate[1].valid && (open || (tie_open && (candidate[1].stop == stop_q)));
     live[2] = candidate[2].valid && open;
+    live[PriorEvent] = candidate[PriorEvent].valid && open;
     live[AbortEvent] = candidate[AbortEvent].valid;
   end
 
@@ -516,6 +527,8 @@ module kur_job
     record.tag = job_q.tag;
     record.code = 8'(code_q);
     record.flags[CplFlagsDirBit] = job_q.dir;
+    record.flags[CplFlagsPriorBit] = job_q.prior;
+    record.flags[CplFlagsPosteriorBit] = job_q.prior && job_q.posterior;
     record.fault = 32'(fault_q);
     record.emitted = 32'(emitted_q);
     record.nodes = nodes_q;
@@ -563,11 +576,13 @@ module kur_job
   logic cpl_stall;
   logic settled;
   logic stream_code_ok;
+  logic prior_code_ok;
 
   assign desc_stall = desc_rd_req_valid_o && !desc_rd_req_ready_i;
   assign cpl_stall = cpl_wr_req_valid_o && !cpl_wr_req_ready_i;
   assign settled = job_active_o && !job_start_o;
   assign stream_code_ok = stream_err_i.code inside {CodeStreamTag, CodeStreamShort, CodeStreamLong};
+  assign prior_code_ok = prior_err_i.code inside {CodePriorTag, CodePriorShort, CodePriorLong};
 
   default clocking cb @(posedge clk_i);
   endclocking
@@ -631,6 +646,12 @@ module kur_job
 
   assert property (stream_err_valid_i |-> stream_code_ok)
   else $error("kur_job: stream error with another code");
+
+  assert property (prior_err_valid_i |-> prior_code_ok)
+  else $error("kur_job: a priori error with another code");
+
+  assert property (prior_err_valid_i && job_active_o && !job_start_o |-> job_o.prior)
+  else $error("kur_job: a priori error in a job without the a priori flag");
 
   // The admitted count is registered and clears after the start cycle; the
   // emitted count reads zero in it

@@ -69,12 +69,22 @@ module kur_job_desc
 
   // Rules for both directions
   logic uplink;
+  logic prior;
+  logic posterior;
+  logic flags_bad;
   logic common_bad;
   logic uplink_bad;
 
   assign uplink = (flags[DescFlagsDirBit] == DirUplink);
+  assign prior = flags[DescFlagsPriorBit];
+  assign posterior = flags[DescFlagsPosteriorBit];
 
-  assign common_bad = (flags[7:1] != '0) ||
+  // A priori only in uplink, and the output select only beside it
+  assign flags_bad = (flags[7:DescFlagsReservedLsb] != '0) ||
+                     (prior && !uplink) ||
+                     (posterior && !prior);
+
+  assign common_bad = flags_bad ||
                       (layers == '0) || (layers > 8'(MaxLayers)) ||
                       (antennas < 8'(MinAntennas)) || (antennas > 8'(MaxAntennas)) ||
                       (vectors == '0) || (vectors > MaxVectors) ||
@@ -117,6 +127,8 @@ module kur_job_desc
     job_o.credit_limit = credit_limit;
     job_o.beta = beta;
     job_o.pivot_threshold = pivot_threshold;
+    job_o.prior = prior;
+    job_o.posterior = posterior;
   end
 
 endmodule
