@@ -16,13 +16,14 @@ module kur_stream
     output egress_req_t egress_req_o,
     input egress_rsp_t egress_rsp_i,
     // verilator lint_off UNUSEDSIGNAL
-    // Framing reads only the direction, sizes, count, group and sequence
+    // Framing reads only the direction, sizes, count, group, sequence and flag
     input job_t job_i,
     // verilator lint_on UNUSEDSIGNAL
     input logic job_start_i,
     input logic job_active_i,
     input code_e job_code_i,
     input logic [VecIdxW-1:0] job_stop_i,
+    input logic [VecIdxW-1:0] prior_count_i,
     output logic err_valid_o,
     output err_evt_t err_o,
     input ctx_status_t [NumContexts-1:0] ctx_status_i,
@@ -55,6 +56,7 @@ module kur_stream
   logic read;
   logic [IngressDataW-1:0] read_data;
   logic err_raised;
+  logic stop_check;
   logic [VecIdxW-1:0] admitted;
 
   kur_stream_ingress #(
@@ -88,10 +90,12 @@ module kur_stream
       .job_vectors_i(job_i.vectors),
       .job_group_i(job_i.group),
       .job_tag_i(job_i.seq[StreamTagW-1:0]),
+      .job_prior_i(job_i.prior),
       .job_start_i(job_start_i),
       .job_active_i(job_active_i),
       .job_code_i(job_code_i),
       .job_stop_i(job_stop_i),
+      .prior_count_i(prior_count_i),
       .count_i(count),
       .head_last_i(head_last),
       .head_user_i(head_user),
@@ -103,6 +107,7 @@ module kur_stream
       .err_valid_o(err_valid_o),
       .err_o(err_o),
       .err_raised_o(err_raised),
+      .stop_check_o(stop_check),
       .ctx_status_i(ctx_status_i),
       .admit_valid_o(admit_valid_o),
       .admit_ctx_o(admit_ctx_o),
@@ -125,6 +130,7 @@ module kur_stream
       .job_stop_i(job_stop_i),
       .admitted_i(admitted),
       .stream_err_i(err_raised),
+      .stop_check_i(stop_check),
       .out_valid_i(out_valid_i),
       .out_ready_o(out_ready_o),
       .out_i(out_i),

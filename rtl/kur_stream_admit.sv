@@ -13,10 +13,12 @@ module kur_stream_admit
     input logic [VecIdxW-1:0] job_vectors_i,
     input logic [15:0] job_group_i,
     input logic [StreamTagW-1:0] job_tag_i,
+    input logic job_prior_i,
     input logic job_start_i,
     input logic job_active_i,
     input code_e job_code_i,
     input logic [VecIdxW-1:0] job_stop_i,
+    input logic [VecIdxW-1:0] prior_count_i,
     input logic [CountW-1:0] count_i,
     input logic head_last_i,
     input ingress_user_t head_user_i,
@@ -28,6 +30,7 @@ module kur_stream_admit
     output logic err_valid_o,
     output err_evt_t err_o,
     output logic err_raised_o,
+    output logic stop_check_o,
     input ctx_status_t [NumContexts-1:0] ctx_status_i,
     output logic admit_valid_o,
     output logic [CtxW-1:0] admit_ctx_o,
@@ -68,6 +71,8 @@ module kur_stream_admit
   ctx_status_t status;
   logic ctx_ok;
   logic stop_open;
+  logic prior_kept;
+  logic prior_ready;
   logic has_head;
   logic has_next;
   logic pipe_ready;
@@ -87,6 +92,7 @@ module kur_stream_admit
   assign status = ctx_status_i[ctx];
   assign ctx_ok = status.published && !status.failed && (status.channel == channel_q);
   assign stop_open = (vector_q < job_stop_i);
+  assign prior_ready = !job_prior_i || (vector_q < prior_count_i);
   assign has_head = (count_i != '0);
   assign has_next = (count_i > CountW'(1));
   assign pipe_ready = !vec_valid_q || vec_ready_i;
@@ -94,6 +100,10 @@ module kur_stream_admit
   assign frame_end = two_beats_q ? next_last_i : head_last_i;
   assign last_vector = (vector_q == last_vector_q);
   assign vector_plus_one = vector_q + 1'b1;
+
+  // While an a priori tag or short error is kept, the vector at the stop is
+  // still checked, so that a stream error there can take the tie
+  assign prior_kept = (job_code_i == CodePriorTag) || (job_code_i == CodePriorShort);
 
   // Framing and admission decision for the beat at the head
   always_comb begin
@@ -107,7 +117,7 @@ module kur_stream_admit
 
     unique case (job_active_i ? state_q : StateIdle)
       StateSeek: begin
-        if (!stop_open) begin
+        if (!stop_open && !prior_kept) begin
           state_next = StateIdle;
         end else if (has_head) begin
           if (!head_user_i.start) begin
@@ -127,7 +137,7 @@ module kur_stream_admit
       end
 
       StateFrame: begin
-        if (!stop_open) begin
+        if (!stop_open && !prior_kept) begin
           state_next = StateIdle;
         end else if (has_head) begin
           if (head_user_i.start && (vector_q != '0)) begin
@@ -142,7 +152,10 @@ module kur_stream_admit
               err_fire = 1'b1;
               pop_o = 1'b1;
               state_next = StateIdle;
-            end else if (ctx_ok && pipe_ready) begin
+            end else if (!stop_open) begin
+              // Check passed: leave the vector and the rest of the frame
+              state_next = StateIdle;
+            end else if (ctx_ok && pipe_ready && prior_ready) begin
               admit  = 1'b1;
               read_o = 1'b1;
               pop_o  = 1'b1;
@@ -271,6 +284,10 @@ module kur_stream_admit
   assign err_o = err_q;
   assign err_raised_o = err_raised_q;
 
+  // Hold the error beat until the check has ended and a stream error it
+  // raised has replaced the kept code
+  assign stop_check_o = prior_kept && ((state_q != StateIdle) || err_raised_q);
+
 `ifndef SYNTHESIS
   logic vec_stall;
 
@@ -287,6 +304,13 @@ module kur_stream_admit
   // Admission only of published channels and below the stop
   assert property (admit |-> ctx_ok && (vector_q < job_stop_i) && job_active_i)
   else $error("kur_stream_admit: vector admitted without its context or past the stop");
+
+  assert property (admit && job_prior_i |-> vector_q < prior_count_i)
+  else $error("kur_stream_admit: vector admitted before its a priori was whole");
+
+  // Only an a priori job keeps an a priori code
+  assert property (job_active_i && !job_start_i && !job_prior_i |-> !prior_kept)
+  else $error("kur_stream_admit: a priori code kept in a job without the flag");
 
   assert property (job_active_i && !job_start_i |-> vector_q <= job_vectors_i)
   else $error("kur_stream_admit: more vectors than the job holds");

@@ -15,6 +15,7 @@ module kur_stream_egress
     input logic [VecIdxW-1:0] job_stop_i,
     input logic [VecIdxW-1:0] admitted_i,
     input logic stream_err_i,
+    input logic stop_check_i,
     input logic out_valid_i,
     output logic out_ready_o,
     input out_beat_t out_i,
@@ -62,7 +63,7 @@ module kur_stream_egress
   assign out_ready_o = open_q && job_active_i && !error_queued_q && fifo_in_ready;
   assign push_data = out_valid_i && out_ready_o;
   assign push_error = open_q && job_active_i && !error_queued_q && !shown_q && !code_ok &&
-      drained && fifo_in_ready && !push_data;
+      drained && !stop_check_i && fifo_in_ready && !push_data;
 
   // Beats into the output FIFO
   always_comb begin
