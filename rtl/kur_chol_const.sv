@@ -11,6 +11,7 @@ module kur_chol_const
     input  logic   [ 6:0] llr_clip_i,
     output logic          busy_o,
     output float_t        scale_o,
+    output float_t        weight_o,
     output float_t        clip_o
 );
 
@@ -38,8 +39,9 @@ module kur_chol_const
   localparam logic [2:0] RegTemp = 3'd3;
   localparam logic [2:0] RegLlrScale = 3'd4;
   localparam logic [2:0] RegClipDist = 3'd5;
+  localparam logic [2:0] RegWeight = 3'd6;
 
-  // Program: scale = 1/N0 * llr_scale, clip = N0 / llr_scale * llr_clip
+  // Program: scale = 1/N0 * llr_scale, weight = N0 / llr_scale, clip = weight * llr_clip
   function automatic micro_op_t program_op(logic [OpW-1:0] index);
     unique case (index)
       OpW'(0): return '{kind: KindRaw, left: 3'd0, right: 3'd0, dest: RegNoise};
@@ -50,8 +52,8 @@ module kur_chol_const
       OpW'(5): return '{kind: KindMul, left: RegTemp, right: RegScale, dest: RegLlrScale};
       OpW'(6): return '{kind: KindRsqrt, left: RegScale, right: 3'd0, dest: RegTemp};
       OpW'(7): return '{kind: KindMul, left: RegTemp, right: RegTemp, dest: RegTemp};
-      OpW'(8): return '{kind: KindMul, left: RegNoise, right: RegTemp, dest: RegTemp};
-      default: return '{kind: KindMul, left: RegTemp, right: RegClip, dest: RegClipDist};
+      OpW'(8): return '{kind: KindMul, left: RegNoise, right: RegTemp, dest: RegWeight};
+      default: return '{kind: KindMul, left: RegWeight, right: RegClip, dest: RegClipDist};
     endcase
   endfunction
 
@@ -169,7 +171,8 @@ module kur_chol_const
     end
   end
 
-  assign scale_o = inputs_zero ? '0 : regs_q[RegLlrScale];
-  assign clip_o  = inputs_zero ? '0 : regs_q[RegClipDist];
+  assign scale_o  = inputs_zero ? '0 : regs_q[RegLlrScale];
+  assign weight_o = inputs_zero ? '0 : regs_q[RegWeight];
+  assign clip_o   = inputs_zero ? '0 : regs_q[RegClipDist];
 
 endmodule

@@ -72,6 +72,7 @@ module kur_gram_chol
   logic [PhaseW-1:0] gram_last_phase;
   logic const_busy;
   float_t scale_job;
+  float_t weight_job;
   float_t clip_job;
 
   assign layers = job_i.layers;
@@ -102,6 +103,7 @@ module kur_gram_chol
       .llr_clip_i(job_i.llr_clip),
       .busy_o(const_busy),
       .scale_o(scale_job),
+      .weight_o(weight_job),
       .clip_o(clip_job)
   );
 
@@ -282,6 +284,7 @@ module kur_gram_chol
   logic [ScaleMantW-1:0] scale_mant;
   logic signed [ScaleExpW-1:0] scale_exp;
   logic [ClipW-1:0] clip_dist;
+  logic [PriorWeightW-1:0] prior_w;
   logic [Layers-1:0][WeightW-1:0] weight;
 
   kur_gram_norm u_norm (
@@ -294,6 +297,7 @@ module kur_gram_chol
       .exp_first_i((state_q == StExp) && (drain_q == 4'd0)),
       .exp_second_i((state_q == StExp) && (drain_q == 4'd1)),
       .scale_job_i(scale_job),
+      .weight_job_i(weight_job),
       .clip_job_i(clip_job),
       .read_index_o(read_index),
       .read_entry_i(read_entry),
@@ -305,7 +309,8 @@ module kur_gram_chol
       .block_exp_o(block_exp),
       .scale_mant_o(scale_mant),
       .scale_exp_o(scale_exp),
-      .clip_dist_o(clip_dist)
+      .clip_dist_o(clip_dist),
+      .prior_w_o(prior_w)
   );
 
   // ---------------------------------------------------------------------------
@@ -588,6 +593,7 @@ module kur_gram_chol
     beat.scale_mant = scale_mant;
     beat.scale_exp = scale_exp;
     beat.clip_dist = clip_dist;
+    beat.prior_w = prior_w;
     beat.beta = job_i.beta;
   end
 

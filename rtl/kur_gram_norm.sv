@@ -4,30 +4,32 @@ module kur_gram_norm
   import kur_pkg::*;
   import kur_chol_pkg::*;
 (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
     // verilator lint_off UNUSEDSIGNAL
     // Only the layer count, direction, modulations and regularization are used
-    input  job_t                                      job_i,
+    input  job_t                                        job_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                      diag_pass_i,
-    input  logic                                      entry_pass_i,
-    input  logic                                      clear_i,
-    input  logic                                      exp_first_i,
-    input  logic                                      exp_second_i,
-    input  float_t                                    scale_job_i,
-    input  float_t                                    clip_job_i,
-    output logic        [    EntryW-1:0]              read_index_o,
-    input  acc_cplx_t                                 read_entry_i,
-    output logic                                      last_o,
-    output logic                                      load_valid_o,
-    output logic        [    EntryW-1:0]              load_index_o,
-    output work_cplx_t                                load_data_o,
-    output logic        [    Layers-1:0][WeightW-1:0] weight_o,
-    output logic signed [ BlockExpW-1:0]              block_exp_o,
-    output logic        [ScaleMantW-1:0]              scale_mant_o,
-    output logic signed [ ScaleExpW-1:0]              scale_exp_o,
-    output logic        [     ClipW-1:0]              clip_dist_o
+    input  logic                                        diag_pass_i,
+    input  logic                                        entry_pass_i,
+    input  logic                                        clear_i,
+    input  logic                                        exp_first_i,
+    input  logic                                        exp_second_i,
+    input  float_t                                      scale_job_i,
+    input  float_t                                      weight_job_i,
+    input  float_t                                      clip_job_i,
+    output logic        [      EntryW-1:0]              read_index_o,
+    input  acc_cplx_t                                   read_entry_i,
+    output logic                                        last_o,
+    output logic                                        load_valid_o,
+    output logic        [      EntryW-1:0]              load_index_o,
+    output work_cplx_t                                  load_data_o,
+    output logic        [      Layers-1:0][WeightW-1:0] weight_o,
+    output logic signed [   BlockExpW-1:0]              block_exp_o,
+    output logic        [  ScaleMantW-1:0]              scale_mant_o,
+    output logic signed [   ScaleExpW-1:0]              scale_exp_o,
+    output logic        [       ClipW-1:0]              clip_dist_o,
+    output logic        [PriorWeightW-1:0]              prior_w_o
 );
 
   localparam int unsigned QW = AccW + 9;
@@ -234,9 +236,11 @@ module kur_gram_norm
   end
 
   logic signed [ExpW:0] clip_shift;
+  logic signed [ExpW:0] prior_shift;
   logic signed [ExpW:0] scale_exp_wide;
 
   assign clip_shift = (ExpW + 1)'(2 * block_exp_o) - (ExpW + 1)'(clip_job_i.exp) - (ExpW + 1)'(1);
+  assign prior_shift = (ExpW + 1)'(2 * block_exp_o) - (ExpW + 1)'(weight_job_i.exp) - (ExpW + 1)'(9);
   assign scale_exp_wide = (ExpW + 1)'(scale_job_i.exp) + (ExpW + 1)'(2 * block_exp_o);
 
   always_ff @(posedge clk_i) begin
@@ -261,6 +265,7 @@ module kur_gram_norm
         scale_exp_o <= ScaleExpW'(scale_exp_wide);
       end
       clip_dist_o <= clip_convert(clip_job_i.mant, clip_shift);
+      prior_w_o   <= prior_convert(weight_job_i.mant, prior_shift);
     end
   end
 
@@ -276,6 +281,21 @@ module kur_gram_norm
     end
     if (wide > 64'((1 << ClipW) - 1)) return '1;
     return ClipW'(wide);
+  endfunction
+
+  // A priori weight in Q8.24 from the job's float. A normalized mantissa
+  // rounds to zero past a right shift of 16 and overflows 32 bits past a
+  // left shift of 16, so only those shifts reach the shifter.
+  function automatic logic [PriorWeightW-1:0] prior_convert(logic [15:0] mant,
+                                                            logic signed [ExpW:0] shift);
+    logic [16:0] rounded;
+    if (mant == '0 || shift > 16) return '0;
+    if (shift < -16) return '1;
+    if (shift > 0) begin
+      rounded = (17'(mant) + (17'd1 << (shift - 1))) >> shift;
+      return PriorWeightW'(rounded);
+    end
+    return PriorWeightW'(mant) << (-shift);
   endfunction
 
 endmodule
