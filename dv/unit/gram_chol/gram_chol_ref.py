@@ -118,11 +118,13 @@ def reference(case):
     n0 = case["n0"] / 256.0
     llr_scale = case["llr_scale"] / 256.0
     if n0 == 0 or llr_scale == 0:
-        result["s"], result["clip"] = 0.0, 0.0
+        result["s"], result["clip"], result["prior_w"] = 0.0, 0.0, 0.0
     else:
         result["s"] = llr_scale / n0 * 4.0 ** exponent
         clip = case["clip"] * n0 / llr_scale * 4.0 ** -exponent * 65536.0
         result["clip"] = min(clip, 2.0 ** 24 - 1)
+        prior_w = n0 / llr_scale * 4.0 ** -exponent * 2.0 ** 24
+        result["prior_w"] = min(prior_w, 2.0 ** 32 - 1)
     return result
 
 
@@ -276,6 +278,66 @@ def build_cases(seed, count):
         energy = np.mean(np.abs(case["h"][:, :4]) ** 2) * 16
         case["rho"] = int(min(energy * relative * 256, 2 ** 32 - 1))
         cases.append(case)
+    model = load_model()
+    if model is not None:
+        cases += prior_weight_cases(rng, model)
+    return cases
+
+
+# Block exponents of the a priori weight cases, from the smallest Gram
+# diagonal the formats allow to the largest
+PRIOR_EXPONENTS = (-8, -3, 0, 6, 12, 18)
+# Shifts 2 exp - w_job.x - 9 at the edges of the conversion: rounding to
+# zero, exact, and the last and first saturating left shifts
+PRIOR_SHIFTS = (17, 16, 1, 0, -16, -17)
+
+
+def exponent_channel(rng, exponent):
+    """One-layer channel, direction, modulation and rho whose block exponent is given.
+
+    A downlink layer has a unit scale, so its Gram diagonal is |h|^2 + rho/256
+    and the exponent is the one that puts it in [4^exp, 4^(exp+1)).
+    """
+    antennas = 32 if exponent == 18 else 8
+    h = np.zeros((antennas, LAYERS), dtype=complex)
+    fill = rng.uniform(1.2, 3.5)
+    if exponent == -8:
+        # Regularization of one LSB on a zero 256-QAM channel
+        return h, 0, 3, 1
+    if exponent < 0:
+        return h, 1, 0, int(round(4.0 ** (exponent + 4) * fill))
+    if exponent == 18:
+        h[:, 0] = -32768 - 32768j
+        return h, 1, 0, 0
+    amplitude = round(math.sqrt(4.0 ** exponent * fill / 2.0))
+    h[0, 0] = amplitude * (1 + 1j)
+    return h, 1, 0, 0
+
+
+def prior_weight_cases(rng, model):
+    """Jobs whose a priori weight hits the ends of N0, llr_scale and the exponent."""
+    descriptor, preprocess = model
+    extremes = [(1, 65535), ((1 << 32) - 1, 1), (1, 1), ((1 << 32) - 1, 65535), (256, 256)]
+    cases = []
+    for exponent in PRIOR_EXPONENTS:
+        pairs = list(extremes)
+        # Draw N0 and llr_scale until the shift sits on each edge it can reach
+        for shift in PRIOR_SHIFTS:
+            for _ in range(4000):
+                n0 = min(int(2 ** rng.uniform(0, 32)), (1 << 32) - 1)
+                llr_scale = int(2 ** rng.uniform(0, 16))
+                w_job = preprocess.job_constants(descriptor.Descriptor(n0=n0, llr_scale=llr_scale)).w_job
+                if 2 * exponent - w_job.x - 9 == shift:
+                    pairs.append((n0, llr_scale))
+                    break
+        for n0, llr_scale in pairs:
+            h, direction, mod, rho = exponent_channel(rng, exponent)
+            case = base_case(rng, "prior_w", 1, h.shape[0])
+            case["dir"], case["rho"], case["h"] = direction, rho, h
+            case["mods"] = [mod] * LAYERS
+            case["n0"], case["llr_scale"] = n0, llr_scale
+            case["threshold"] = 0
+            cases.append(case)
     return cases
 
 
@@ -304,7 +366,8 @@ def model_line(model, case):
         context = preprocess.preprocess(desc, h)
     except preprocess.PivotFailure:
         return "1"
-    values = [0, context.block_exp, context.scale_mant, context.scale_exp, context.clip_dist]
+    values = [0, context.block_exp, context.scale_mant, context.scale_exp, context.clip_dist,
+              context.prior_w]
     for level in context.levels:
         values += [level.layer, level.inv_r, level.e, level.w, level.mod]
         values += [v for pair in level.r for v in pair]
@@ -329,7 +392,7 @@ def write_cases(cases, path):
                               for a in range(case["antennas"]) for l in range(LAYERS)))
         expect = [ref["fail"], ref["exp"], ref["root"]] + ref["perm"]
         lines.append(" ".join(str(int(v)) for v in expect))
-        values = [ref["s"], ref["clip"]] + ref["w"]
+        values = [ref["s"], ref["clip"], ref["prior_w"]] + ref["w"]
         gram = np.zeros((LAYERS, LAYERS), dtype=complex)
         gram[:case["layers"], :case["layers"]] = ref["gram"]
         values += [v for row in gram for z in row for v in (z.real, z.imag)]

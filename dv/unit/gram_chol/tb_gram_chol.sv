@@ -140,12 +140,13 @@ module tb_gram_chol;
   int expect_perm[Layers];
   real expect_scale;
   real expect_clip;
+  real expect_prior_w;
   real expect_weight[Layers];
   real gram_re[Layers][Layers];
   real gram_im[Layers][Layers];
 
   int model_status;
-  longint model_scalar[4];
+  longint model_scalar[5];
   longint model_level[Layers][21];
 
   int unsigned cases_passed;
@@ -214,7 +215,7 @@ module tb_gram_chol;
     end
     count = $fscanf(fd, "%d %d %d", expect_fail, expect_exp, expect_root);
     for (int layer = 0; layer < Layers; layer++) count = $fscanf(fd, "%d", expect_perm[layer]);
-    count = $fscanf(fd, "%f %f", expect_scale, expect_clip);
+    count = $fscanf(fd, "%f %f %f", expect_scale, expect_clip, expect_prior_w);
     for (int layer = 0; layer < Layers; layer++) count = $fscanf(fd, "%f", expect_weight[layer]);
     for (int m = 0; m < Layers; m++) begin
       for (int n = 0; n < Layers; n++) begin
@@ -226,7 +227,7 @@ module tb_gram_chol;
     count = $fscanf(fd, "%d", model_status);
     if (count != 1) ok = 1'b0;
     if (model_status == 0) begin
-      for (int index = 0; index < 4; index++) count = $fscanf(fd, "%d", model_scalar[index]);
+      for (int index = 0; index < 5; index++) count = $fscanf(fd, "%d", model_scalar[index]);
       for (int level = 0; level < int'(field[3]); level++) begin
         for (int index = 0; index < 21; index++)
         count = $fscanf(fd, "%d", model_level[level][index]);
@@ -260,10 +261,11 @@ module tb_gram_chol;
     block_exp_value = longint'($signed(beats[0].block_exp));
     scale_exp_value = longint'($signed(beats[0].scale_exp));
     if (block_exp_value != model_scalar[0] || longint'(beats[0].scale_mant) != model_scalar[1]
-        || scale_exp_value != model_scalar[2] || longint'(beats[0].clip_dist) != model_scalar[3]) begin
+        || scale_exp_value != model_scalar[2] || longint'(beats[0].clip_dist) != model_scalar[3]
+        || longint'(beats[0].prior_w) != model_scalar[4]) begin
       model_errors++;
       fail_check($sformatf(
-                 "scalars differ from the model: exp %0d/%0d mant %0d/%0d sexp %0d/%0d clip %0d/%0d",
+                 "scalars differ from the model: exp %0d/%0d mant %0d/%0d sexp %0d/%0d clip %0d/%0d prior_w %0d/%0d",
                  $signed(
                      beats[0].block_exp
                  ),
@@ -275,7 +277,9 @@ module tb_gram_chol;
                  ),
                  model_scalar[2],
                  beats[0].clip_dist,
-                 model_scalar[3]
+                 model_scalar[3],
+                 beats[0].prior_w,
+                 model_scalar[4]
                  ));
       return;
     end
@@ -422,7 +426,8 @@ module tb_gram_chol;
       if (beat.mod != ((job.dir == DirUplink) ? job.mods[perm[level]] : ModQpsk)) begin
         fail_check("modulation does not follow the layer");
       end
-      if (beat.scale_mant != beats[0].scale_mant || beat.clip_dist != beats[0].clip_dist)
+      if (beat.scale_mant != beats[0].scale_mant || beat.clip_dist != beats[0].clip_dist
+          || beat.prior_w != beats[0].prior_w)
         fail_check("scalars differ between beats");
     end
 
@@ -438,6 +443,10 @@ module tb_gram_chol;
     if (real'(beats[0].clip_dist) - expect_clip > 1.0 + ScaleTolerance * expect_clip
         || expect_clip - real'(beats[0].clip_dist) > 1.0 + ScaleTolerance * expect_clip) begin
       fail_check($sformatf("clip distance %0d, expected %g", beats[0].clip_dist, expect_clip));
+    end
+    if (real'(beats[0].prior_w) - expect_prior_w > 1.0 + ScaleTolerance * expect_prior_w
+        || expect_prior_w - real'(beats[0].prior_w) > 1.0 + ScaleTolerance * expect_prior_w) begin
+      fail_check($sformatf("a priori weight %0d, expected %g", beats[0].prior_w, expect_prior_w));
     end
   endtask
 
