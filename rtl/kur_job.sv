@@ -371,8 +371,10 @@ module kur_job
   end
 
   // The admitted count never exceeds the kept stop, so the abort is first
-  // unless a kept error sits exactly at the count
-  assign abort_first = abort_pending_q && !(kept_q && (stop_q == vectors_admitted_i));
+  // unless a kept error sits exactly at the count with a code up to 8. An a
+  // priori code at the count loses the tie to the abort.
+  assign abort_first = abort_pending_q &&
+      !(kept_q && (stop_q == vectors_admitted_i) && (code_q <= CodeAborted));
 
   // ---------------------------------------------------------------------------
   // Job sequence
