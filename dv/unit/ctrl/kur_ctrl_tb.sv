@@ -71,6 +71,8 @@ module kur_ctrl_tb;
   kur_pkg::err_evt_t pivot_err;
   logic stream_err_valid;
   kur_pkg::err_evt_t stream_err;
+  logic prior_err_valid;
+  kur_pkg::err_evt_t prior_err;
   logic egress_commit;
   logic egress_done;
   logic [kur_pkg::VecIdxW-1:0] vectors_admitted;
@@ -122,6 +124,8 @@ module kur_ctrl_tb;
       .pivot_err_i(pivot_err),
       .stream_err_valid_i(stream_err_valid),
       .stream_err_i(stream_err),
+      .prior_err_valid_i(prior_err_valid),
+      .prior_err_i(prior_err),
       .egress_commit_i(egress_commit),
       .egress_done_i(egress_done),
       .vectors_admitted_i(vectors_admitted),
@@ -156,10 +160,11 @@ module kur_ctrl_tb;
   // Datapath stand-in: admits, emits and ends each job's frame
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned MaxEvents = 4;
+  localparam int unsigned MaxEvents = 6;
   localparam int unsigned SourceChan = 0;
   localparam int unsigned SourcePivot = 1;
   localparam int unsigned SourceStream = 2;
+  localparam int unsigned SourcePrior = 3;
 
   typedef struct {
     int unsigned source;
@@ -250,6 +255,10 @@ module kur_ctrl_tb;
             pivot_err_valid <= 1'b1;
             pivot_err <= report;
           end
+          SourcePrior: begin
+            prior_err_valid <= 1'b1;
+            prior_err <= report;
+          end
           default: begin
             stream_err_valid <= 1'b1;
             stream_err <= report;
@@ -277,9 +286,11 @@ module kur_ctrl_tb;
       chan_err_valid <= 1'b0;
       pivot_err_valid <= 1'b0;
       stream_err_valid <= 1'b0;
+      prior_err_valid <= 1'b0;
       chan_err <= '0;
       pivot_err <= '0;
       stream_err <= '0;
+      prior_err <= '0;
       nodes_valid <= 1'b0;
       nodes_used <= '0;
       sat_valid <= 1'b0;
@@ -293,6 +304,7 @@ module kur_ctrl_tb;
       chan_err_valid <= 1'b0;
       pivot_err_valid <= 1'b0;
       stream_err_valid <= 1'b0;
+      prior_err_valid <= 1'b0;
       nodes_valid <= 1'b0;
       sat_valid <= 1'b0;
       admit_roll <= chance(plan.admit_percent);
@@ -381,10 +393,13 @@ module kur_ctrl_tb;
   // Software view: descriptors posted, expected jobs and results
   // ---------------------------------------------------------------------------
 
+  // The model's code and record flags, where the flag table gave them
   typedef struct {
     desc_t desc;
     bit read_error;
     int unsigned seq;
+    int model_code;
+    int model_flags;
   } posted_t;
 
   typedef struct {
@@ -435,7 +450,7 @@ module kur_ctrl_tb;
   int unsigned total_done;
   int unsigned total_failed;
   int unsigned irq_rises;
-  int unsigned code_seen[9];
+  int unsigned code_seen[NumCodes];
   int unsigned aborts_effective;
   int unsigned aborts_at_start;
   longint unsigned irq_rise_cycle;
@@ -475,6 +490,9 @@ module kur_ctrl_tb;
         if (stream_err_valid)
           observed[$].events.push_back('{cycle, SourceStream, stream_err.code, stream_err.stop,
                                        stream_err.fault});
+        if (prior_err_valid)
+          observed[$].events.push_back('{cycle, SourcePrior, prior_err.code, prior_err.stop,
+                                       prior_err.fault});
         if (egress_commit && observed[$].commit_cycle == 0) begin
           observed[$].commit_cycle = cycle;
           observed[$].abort_high_at_commit = job_abort;
@@ -614,7 +632,8 @@ module kur_ctrl_tb;
   endtask
 
   // Write a descriptor into the next free slot; the doorbell is separate
-  task automatic post(desc_t desc, bit read_error = 0, int unsigned error_beat = 0);
+  task automatic post(desc_t desc, bit read_error = 0, int unsigned error_beat = 0,
+                      int model_code = -1, int model_flags = -1);
     longint unsigned address = DescRingBase + 64 * sw_desc_tail;
     logic [511:0] image = pack_desc(desc);
     u_dma.poke(address, image[255:0]);
@@ -622,7 +641,7 @@ module kur_ctrl_tb;
     u_dma.read_error.delete(address >> 5);
     u_dma.read_error.delete((address + 32) >> 5);
     if (read_error) u_dma.read_error[(address+32*error_beat)>>5] = 1;
-    posted.push_back('{desc, read_error, next_seq});
+    posted.push_back('{desc, read_error, next_seq, model_code, model_flags});
     next_seq++;
     sw_desc_tail = (sw_desc_tail + 1) % desc_size;
   endtask
@@ -682,7 +701,8 @@ module kur_ctrl_tb;
 
     // After the last beat, a channel error still takes a tie from a code above 4
     foreach (seen.events[e]) begin
-      if (seen.events[e].cycle >= seen.commit_cycle && seen.events[e].source != SourceStream &&
+      if (seen.events[e].cycle >= seen.commit_cycle &&
+          seen.events[e].source inside {SourceChan, SourcePivot} &&
           kept && code > CodePivot && seen.events[e].stop == stop) begin
         code  = seen.events[e].code;
         fault = seen.events[e].fault;
@@ -705,8 +725,13 @@ module kur_ctrl_tb;
     check_eq(record.seq, entry.seq, $sformatf("job %0d record seq", index));
     check_eq(record.tag, entry.read_error ? 0 : entry.desc.tag, $sformatf("job %0d tag", index));
     check_eq(record.code, code, $sformatf("job %0d code", index));
-    check_eq(record.flags, entry.read_error ? 0 : (entry.desc.flags & 1), $sformatf(
+    check_eq(record.flags, record_flags(entry.desc, entry.read_error), $sformatf(
              "job %0d flags", index));
+    if (entry.model_code >= 0) begin
+      check_eq(record.code, entry.model_code, $sformatf("job %0d code against the model", index));
+      check_eq(record.flags, entry.model_flags, $sformatf("job %0d flags against the model", index
+               ));
+    end
     check_eq(record.fault, fault, $sformatf("job %0d fault", index));
     check_eq(record.emitted, seen.emitted, $sformatf("job %0d emitted", index));
     check_eq(seen.stop_at_commit, stop, $sformatf("job %0d stop position", index));
@@ -728,6 +753,9 @@ module kur_ctrl_tb;
       check_eq(seen.start_stop, entry.desc.vectors, $sformatf("job %0d stop at start", index));
       check_eq(seen.job.tag, entry.desc.tag, $sformatf("job %0d tag at start", index));
       check_eq(32'(seen.job.dir), entry.desc.flags & 1, $sformatf("job %0d dir", index));
+      check_eq(seen.job.prior, (entry.desc.flags >> 1) & 1, $sformatf("job %0d prior", index));
+      check_eq(seen.job.posterior, (entry.desc.flags >> 2) & 1, $sformatf("job %0d posterior", index
+               ));
       check_eq(seen.job.layers, entry.desc.layers, $sformatf("job %0d layers", index));
       check_eq(seen.job.antennas, entry.desc.antennas, $sformatf("job %0d antennas", index));
       check_eq(seen.job.vectors, entry.desc.vectors, $sformatf("job %0d vectors", index));
@@ -754,6 +782,9 @@ module kur_ctrl_tb;
       check_eq(seen.start_code, entry.read_error ? CodeDescReadError : CodeMalformed, $sformatf(
                "job %0d code at start", index));
       check_eq(seen.start_stop, 0, $sformatf("job %0d stop at start", index));
+      // A malformed job still owns its a priori frame; an unread one owns none
+      check_eq(seen.job.prior, entry.read_error ? 0 : (entry.desc.flags >> 1) & 1, $sformatf(
+               "job %0d prior of a failed descriptor", index));
     end
 
     total_emitted += seen.emitted;

@@ -429,11 +429,27 @@ task automatic case_malformed();
 
   // Each entry breaks one rule
   desc = default_desc(1);
-  desc.flags = 2;
+  desc.flags = 8;
   cases.push_back(desc);
   expect_bad.push_back(1);
   desc = default_desc(2);
   desc.flags = 8'h81;
+  cases.push_back(desc);
+  expect_bad.push_back(1);
+  desc = default_desc(28);
+  desc.flags = 4;
+  cases.push_back(desc);
+  expect_bad.push_back(1);
+  desc = default_desc(29);
+  desc.flags = 8'h16;
+  cases.push_back(desc);
+  expect_bad.push_back(1);
+  desc = default_desc(30);
+  desc.flags = 7;
+  cases.push_back(desc);
+  expect_bad.push_back(1);
+  desc = default_desc(31);
+  desc.flags = 5;
   cases.push_back(desc);
   expect_bad.push_back(1);
   desc = default_desc(3);
@@ -568,6 +584,21 @@ task automatic case_malformed();
   cases.push_back(desc);
   expect_bad.push_back(1);
 
+  // A priori and posterior uplink jobs
+  desc = default_desc(44);
+  desc.flags = 2;
+  cases.push_back(desc);
+  expect_bad.push_back(0);
+  desc = default_desc(45);
+  desc.flags = 6;
+  cases.push_back(desc);
+  expect_bad.push_back(0);
+  desc = default_desc(46);
+  desc.flags = 6;
+  desc.llr_scale = 0;
+  cases.push_back(desc);
+  expect_bad.push_back(1);
+
   // Legal limits
   desc = default_desc(50);
   desc.layers = 1;
@@ -620,6 +651,51 @@ task automatic case_malformed();
   post(desc);
   doorbell();
   run_to_idle();
+  check_counters();
+  end_case();
+endtask
+
+// Every flags byte and a few broken descriptors beside them, with the code
+// and record flags of the job model
+task automatic case_flag_table();
+  string path;
+  int fd;
+  logic [511:0] image;
+  int code;
+  int flags;
+  int unsigned entries = 0;
+  start_case("flag table from the model");
+  setup_rings(16, 16);
+  if (!$value$plusargs("flags=%s", path)) path = "build/unit/ctrl/flag_cases.txt";
+  fd = $fopen(path, "r");
+  check(fd != 0, $sformatf("cannot open the flag table %s", path));
+  if (fd == 0) begin
+    end_case();
+    return;
+  end
+  while ($fscanf(
+      fd, "%h %d %d", image, code, flags
+  ) == 3) begin
+    desc_t desc = unpack_desc(image);
+    check(pack_desc(desc) == image, $sformatf("flag table entry %0d does not repack", entries));
+    check(malformed(desc) == (code == CodeMalformed), $sformatf(
+          "testbench rule table disagrees with the model on flags 0x%02h (tag 0x%04h)",
+          desc.flags,
+          desc.tag
+          ));
+    check_eq(record_flags(desc, 0), flags, $sformatf(
+             "testbench record flags of descriptor flags 0x%02h", desc.flags));
+    post(desc, 0, 0, code, flags);
+    entries++;
+    if (entries % 12 == 0) begin
+      doorbell();
+      run_to_idle();
+    end
+  end
+  $fclose(fd);
+  doorbell();
+  run_to_idle();
+  check(entries >= 256, $sformatf("flag table holds %0d descriptors", entries));
   check_counters();
   end_case();
 endtask
@@ -740,6 +816,192 @@ task automatic case_error_keeping();
   end
   doorbell();
   run_to_idle();
+  check_counters();
+  end_case();
+endtask
+
+// Codes 9 to 11 of the a priori unit and their ties with every other code
+task automatic case_prior_errors();
+  plan_t value;
+  plan_t plan_list[$];
+  desc_t desc;
+  int unsigned first;
+  start_case("a priori errors and ties");
+  setup_rings(32, 32);
+
+  // Each code alone
+  value = default_plan();
+  value.admit_percent = 0;
+  add_event(value, SourcePrior, CodePriorTag, 0, 0, 0, 0);
+  plan_list.push_back(value);
+
+  value = default_plan();
+  add_event(value, SourcePrior, CodePriorShort, 9, 9, 0, 2);
+  plan_list.push_back(value);
+
+  value = default_plan();
+  add_event(value, SourcePrior, CodePriorLong, 20, 20, 0, 3);
+  plan_list.push_back(value);
+
+  // Prior tag against channel 0, a missing or short frame, either order
+  value = default_plan();
+  value.admit_percent = 0;
+  add_event(value, SourcePrior, CodePriorTag, 0, 0, 0, 0);
+  add_event(value, SourceChan, CodeChanReadError, 0, 0, 0, 3);
+  plan_list.push_back(value);
+
+  value = default_plan();
+  value.admit_percent = 0;
+  add_event(value, SourcePivot, CodePivot, 0, 0, 0, 0);
+  add_event(value, SourcePrior, CodePriorTag, 0, 0, 0, 2);
+  plan_list.push_back(value);
+
+  value = default_plan();
+  value.admit_percent = 0;
+  add_event(value, SourcePrior, CodePriorTag, 0, 0, 0, 0);
+  add_event(value, SourceStream, CodeStreamTag, 0, 0, 0, 4);
+  plan_list.push_back(value);
+
+  value = default_plan();
+  value.admit_percent = 0;
+  add_event(value, SourceStream, CodeStreamTag, 0, 0, 0, 0);
+  add_event(value, SourcePrior, CodePriorTag, 0, 0, 0, 0);
+  plan_list.push_back(value);
+
+  value = default_plan();
+  value.admit_percent = 0;
+  add_event(value, SourcePrior, CodePriorTag, 0, 0, 0, 0);
+  add_event(value, SourceStream, CodeStreamShort, 0, 0, 0, 5);
+  plan_list.push_back(value);
+
+  // Prior short at k against a channel at c*G = k, a stream short or tag at k
+  value = default_plan();
+  add_event(value, SourcePrior, CodePriorShort, 8, 8, 0, 1);
+  add_event(value, SourceChan, CodeChanReadError, 8, 1, 0, 4);
+  plan_list.push_back(value);
+
+  value = default_plan();
+  add_event(value, SourcePivot, CodePivot, 16, 2, 0, 1);
+  add_event(value, SourcePrior, CodePriorShort, 16, 16, 0, 1);
+  plan_list.push_back(value);
+
+  value = default_plan();
+  add_event(value, SourcePrior, CodePriorShort, 8, 8, 0, 1);
+  add_event(value, SourceStream, CodeStreamShort, 8, 8, 0, 3);
+  plan_list.push_back(value);
+
+  value = default_plan();
+  add_event(value, SourceStream, CodeStreamShort, 8, 8, 0, 1);
+  add_event(value, SourcePrior, CodePriorShort, 8, 8, 0, 3);
+  plan_list.push_back(value);
+
+  value = default_plan();
+  value.admit_percent = 0;
+  add_event(value, SourcePrior, CodePriorShort, 0, 0, 0, 0);
+  add_event(value, SourceStream, CodeStreamTag, 0, 0, 0, 2);
+  plan_list.push_back(value);
+
+  value = default_plan();
+  value.admit_percent = 0;
+  add_event(value, SourcePrior, CodePriorShort, 0, 0, 0, 1);
+  add_event(value, SourcePivot, CodePivot, 0, 0, 0, 1);
+  plan_list.push_back(value);
+
+  // Prior long against stream long, either order
+  value = default_plan();
+  add_event(value, SourcePrior, CodePriorLong, 20, 20, 0, 1);
+  add_event(value, SourceStream, CodeStreamLong, 20, 20, 0, 3);
+  plan_list.push_back(value);
+
+  value = default_plan();
+  add_event(value, SourceStream, CodeStreamLong, 20, 20, 0, 1);
+  add_event(value, SourcePrior, CodePriorLong, 20, 20, 0, 1);
+  plan_list.push_back(value);
+
+  // The smaller stop wins whichever code it carries
+  value = default_plan();
+  add_event(value, SourcePrior, CodePriorShort, 12, 12, 0, 1);
+  add_event(value, SourceStream, CodeStreamShort, 5, 5, 0, 3);
+  plan_list.push_back(value);
+
+  value = default_plan();
+  add_event(value, SourceStream, CodeStreamShort, 12, 12, 0, 1);
+  add_event(value, SourcePrior, CodePriorShort, 5, 5, 0, 3);
+  plan_list.push_back(value);
+
+  value = default_plan();
+  add_event(value, SourcePrior, CodePriorLong, 20, 20, 0, 1);
+  add_event(value, SourceChan, CodeChanReadError, 16, 2, 0, 2);
+  plan_list.push_back(value);
+
+  value = default_plan();
+  add_event(value, SourcePrior, CodePriorShort, 4, 4, 0, 1);
+  add_event(value, SourceChan, CodeChanReadError, 8, 1, 0, 2);
+  plan_list.push_back(value);
+
+  // After the last beat a channel error at the stop still replaces a prior
+  // code; a prior error, or a channel error at another stop, does not
+  value = default_plan();
+  add_event(value, SourcePrior, CodePriorShort, 8, 8, 0, 1);
+  add_event(value, SourceChan, CodeChanReadError, 8, 1, 1, 1);
+  plan_list.push_back(value);
+
+  value = default_plan();
+  value.admit_percent = 0;
+  add_event(value, SourcePrior, CodePriorTag, 0, 0, 0, 0);
+  add_event(value, SourcePivot, CodePivot, 0, 0, 1, 0);
+  plan_list.push_back(value);
+
+  value = default_plan();
+  add_event(value, SourcePrior, CodePriorShort, 8, 8, 0, 1);
+  add_event(value, SourcePivot, CodePivot, 16, 2, 1, 1);
+  plan_list.push_back(value);
+
+  value = default_plan();
+  add_event(value, SourceStream, CodeStreamShort, 8, 8, 0, 1);
+  add_event(value, SourcePrior, CodePriorShort, 4, 4, 1, 0);
+  plan_list.push_back(value);
+
+  value = default_plan();
+  add_event(value, SourcePrior, CodePriorLong, 20, 20, 1, 1);
+  plan_list.push_back(value);
+
+  foreach (plan_list[j]) begin
+    desc = default_desc(16'h6000 + j);
+    desc.vectors = 20;
+    desc.flags = (j % 2 == 0) ? 2 : 6;
+    plans.push_back(plan_list[j]);
+    post(desc);
+  end
+  doorbell();
+  run_to_idle();
+
+  // Aborts that tie with a kept prior code: before vector 0 with prior tag,
+  // at k admitted with prior short at k, after the last vector with prior long
+  for (int unsigned kind = 0; kind < 3; kind++) begin
+    int unsigned at = (kind == 0) ? 0 : (kind == 1) ? 8 : 20;
+    value = default_plan();
+    value.min_cycles = 400;
+    if (kind == 0) value.admit_percent = 0;
+    add_event(value, SourcePrior,
+              (kind == 0) ? CodePriorTag : (kind == 1) ? CodePriorShort : CodePriorLong, at, at, 0,
+              1);
+    plans.push_back(value);
+    first = posted.size();
+    desc = default_desc(16'h6100 + kind);
+    desc.vectors = 20;
+    desc.flags = 2;
+    post(desc);
+    doorbell();
+    wait_for(job_active);
+    while (!(admitted_q == at && job_stop == kur_pkg::VecIdxW'(at) && stub_state == StubRun))
+    @(posedge clk);
+    repeat (5) @(posedge clk);
+    write_reg(Abort, 32'h8000_0000 | posted[first].seq);
+    run_to_idle();
+    check_eq(unpack_record(u_dma.peek(CplRingBase + 32 * (first % 32))).code, CodeAborted,
+             $sformatf("abort at %0d against a priori code %0d", at, 9 + kind));
+  end
   check_counters();
   end_case();
 endtask
@@ -1080,7 +1342,8 @@ task automatic case_random();
       desc_t desc = default_desc(16'h4000 + sent);
       plan_t value = default_plan();
       bit read_error = chance(5);
-      desc.flags   = random_range(0, 1);
+      desc.flags = random_range(0, 1);
+      if (desc.flags == 0 && chance(30)) desc.flags = chance(50) ? 2 : 6;
       desc.vectors = random_range(1, 40);
       desc.group   = random_range(1, 12);
       if (chance(12)) desc.layers = 9;
@@ -1109,6 +1372,19 @@ task automatic case_random();
         else add_event(value, SourceStream, CodeStreamShort, stop, stop, 0, at);
       end
       if (chance(10)) add_event(value, SourceStream, CodeStreamShort, 0, 0, 1, random_range(0, 2));
+      if ((desc.flags & FlagPrior) != 0 && !read_error && chance(50)) begin
+        int unsigned at = random_range(0, 6);
+        int unsigned stop = random_range(at + 2, desc.vectors + at + 2);
+        if (chance(20)) begin
+          // A missing a priori frame leaves every vector waiting
+          value.admit_percent = 0;
+          add_event(value, SourcePrior, CodePriorTag, 0, 0, 0, at);
+        end else if (stop >= desc.vectors) begin
+          add_event(value, SourcePrior, CodePriorLong, desc.vectors, desc.vectors, 0, at);
+        end else begin
+          add_event(value, SourcePrior, CodePriorShort, stop, stop, 0, at);
+        end
+      end
       plans.push_back(value);
       post(desc, read_error, random_range(0, 1));
       sent++;
@@ -1138,8 +1414,10 @@ task automatic run_cases();
   case_cpl_full();
   case_interrupt();
   case_malformed();
+  case_flag_table();
   case_desc_read_error();
   case_error_keeping();
+  case_prior_errors();
   case_abort();
   case_one_cycle();
   case_reset_in_traffic();

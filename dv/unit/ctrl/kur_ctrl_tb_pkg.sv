@@ -135,11 +135,52 @@ package kur_ctrl_tb_pkg;
     return image;
   endfunction
 
+  // Descriptor image as the fields software wrote
+  function automatic longint unsigned get(logic [511:0] image, int unsigned offset,
+                                          int unsigned bytes);
+    longint unsigned value = 0;
+    for (int unsigned b = 0; b < bytes; b++) value[8*b+:8] = image[8*(offset+b)+:8];
+    return value;
+  endfunction
+
+  function automatic desc_t unpack_desc(logic [511:0] image);
+    desc_t desc;
+    desc.tag = get(image, 'h00, 2);
+    desc.flags = get(image, 'h02, 1);
+    desc.layers = get(image, 'h03, 1);
+    desc.antennas = get(image, 'h04, 1);
+    desc.tuple = get(image, 'h05, 1);
+    desc.mods = get(image, 'h06, 2);
+    desc.vectors = get(image, 'h08, 4);
+    desc.group = get(image, 'h0C, 2);
+    desc.reserved_0e = get(image, 'h0E, 2);
+    desc.chan_base = get(image, 'h10, 8);
+    desc.chan_stride = get(image, 'h18, 4);
+    desc.n0 = get(image, 'h1C, 4);
+    desc.rho = get(image, 'h20, 4);
+    desc.llr_scale = get(image, 'h24, 2);
+    desc.llr_clip = get(image, 'h26, 1);
+    desc.reserved_27 = get(image, 'h27, 1);
+    desc.base_budget = get(image, 'h28, 2);
+    desc.credit_limit = get(image, 'h2A, 2);
+    desc.beta = get(image, 'h2C, 2);
+    desc.pivot_threshold = get(image, 'h2E, 2);
+    desc.reserved_30 = image[8*'h30+:128];
+    return desc;
+  endfunction
+
+  // Flag bits of the descriptor and the completion record
+  localparam int unsigned FlagDownlink = 1;
+  localparam int unsigned FlagPrior = 2;
+  localparam int unsigned FlagPosterior = 4;
+
   // Malformed rules of the descriptor table
   function automatic bit malformed(desc_t desc);
-    bit uplink = (desc.flags & 1) == 0;
+    bit uplink = (desc.flags & FlagDownlink) == 0;
     bit bad = 0;
-    if ((desc.flags >> 1) != 0) bad = 1;
+    if ((desc.flags >> 3) != 0) bad = 1;
+    if ((desc.flags & FlagPrior) != 0 && !uplink) bad = 1;
+    if ((desc.flags & FlagPosterior) != 0 && (desc.flags & FlagPrior) == 0) bad = 1;
     if (desc.layers < 1 || desc.layers > 8) bad = 1;
     if (desc.antennas < 8 || desc.antennas > 32) bad = 1;
     if (desc.vectors < 1 || desc.vectors > 24'hFF_FFFF) bad = 1;
@@ -163,6 +204,15 @@ package kur_ctrl_tb_pkg;
   // ---------------------------------------------------------------------------
   // Completion record
   // ---------------------------------------------------------------------------
+
+  // Direction and prior as read, posterior only beside prior, zero unread
+  function automatic int unsigned record_flags(desc_t desc, bit read_error);
+    int unsigned flags;
+    if (read_error) return 0;
+    flags = desc.flags & (FlagDownlink | FlagPrior);
+    if ((desc.flags & FlagPrior) != 0) flags |= desc.flags & FlagPosterior;
+    return flags;
+  endfunction
 
   typedef struct {
     int unsigned seq;
@@ -200,6 +250,10 @@ package kur_ctrl_tb_pkg;
   localparam int unsigned CodeStreamShort = 6;
   localparam int unsigned CodeStreamLong = 7;
   localparam int unsigned CodeAborted = 8;
+  localparam int unsigned CodePriorTag = 9;
+  localparam int unsigned CodePriorShort = 10;
+  localparam int unsigned CodePriorLong = 11;
+  localparam int unsigned NumCodes = 12;
 
   // Register offsets
   localparam int unsigned Id = 'h000;

@@ -9,6 +9,12 @@ seed=${2:-20240611}
 mkdir -p "$build"
 cd "$root"
 
+echo "control bench: writing the flag table from the model"
+python3 dv/unit/ctrl/flag_cases.py --out "$build/flag_cases.txt" || {
+  echo "0 passed, 1 failed"
+  exit 1
+}
+
 echo "control bench: building"
 # Build without C++ optimization: the bench runs in under a
 # second, but an optimized build takes minutes
@@ -22,5 +28,5 @@ verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 }
 
 echo "control bench: running, seed $seed"
-"$build/obj/sim" +seed="$seed" +verilator+quiet | tee "$build/run.log"
+"$build/obj/sim" +seed="$seed" +flags="$build/flag_cases.txt" +verilator+quiet | tee "$build/run.log"
 tail -n 20 "$build/run.log" | grep -q '^[0-9]* passed, 0 failed$'
