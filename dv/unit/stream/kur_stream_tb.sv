@@ -36,12 +36,23 @@ module kur_stream_tb;
     int unsigned start_delay;
     int unsigned out_beats;
     int unsigned last_bytes;
+    // A priori stand-in: whole vectors it reaches, chance of one more a
+    // cycle, its error and the cycles from the last vector to the error
+    bit prior;
+    int unsigned prior_code;
+    int unsigned prior_stop;
+    int unsigned prior_percent;
+    int unsigned prior_delay;
+    int unsigned abort_delay;
+    int expected_override;
     // Reference outcome of the frame search
     int unsigned frame_first;
     int unsigned stream_code;
     int unsigned stream_stop;
     int unsigned expected_code;
     int unsigned expected_stop;
+    // Last ingress beat the check of a kept a priori stop reads
+    int check_beat;
   } tb_job_t;
 
   typedef struct {
@@ -76,6 +87,7 @@ module kur_stream_tb;
   egress_req_t egress_req;
   egress_rsp_t egress_rsp;
   job_t job;
+  logic [VecIdxW-1:0] prior_count;
   logic job_start;
   logic job_active;
   code_e job_code;
@@ -114,6 +126,7 @@ module kur_stream_tb;
       .job_active_i(job_active),
       .job_code_i(job_code),
       .job_stop_i(job_stop),
+      .prior_count_i(prior_count),
       .err_valid_o(err_valid),
       .err_o(err),
       .ctx_status_i(ctx_status),
@@ -138,6 +151,7 @@ module kur_stream_tb;
   in_beat_t beats[$];
   tb_job_t jobs[$];
   int unsigned source_index;
+  int unsigned source_limit = '1;
   int unsigned source_percent = 100;
   int unsigned vec_ready_percent = 100;
   int unsigned out_percent = 100;
@@ -312,7 +326,8 @@ module kur_stream_tb;
       end
     end
 
-    // Combine with the errors raised outside the stream unit
+    // Combine with the errors raised outside the stream unit: the smallest
+    // stop wins, a tie goes to the lower code
     job_entry.expected_code = CodeOk;
     job_entry.expected_stop = job_entry.vectors;
     other_rank = CodeRankNone;
@@ -328,11 +343,25 @@ module kur_stream_tb;
         other_rank = CodeChanReadError;
       end
     end
+    if (!job_entry.malformed && job_entry.prior && job_entry.prior_code != CodeOk &&
+        ({job_entry.prior_stop, job_entry.prior_code} <
+         {job_entry.expected_stop, other_rank})) begin
+      job_entry.expected_code = job_entry.prior_code;
+      job_entry.expected_stop = job_entry.prior_stop;
+      other_rank = job_entry.prior_code;
+    end
     if (!job_entry.malformed && job_entry.stream_code != CodeOk &&
         ({job_entry.stream_stop, job_entry.stream_code} <
          {job_entry.expected_stop, other_rank})) begin
       job_entry.expected_code = job_entry.stream_code;
       job_entry.expected_stop = job_entry.stream_stop;
+    end
+    if (job_entry.expected_override >= 0) job_entry.expected_code = job_entry.expected_override;
+
+    // A kept prior tag or short stop is checked on the frame's vector there
+    job_entry.check_beat = -1;
+    if (job_entry.expected_code inside {CodePriorTag, CodePriorShort}) begin
+      job_entry.check_beat = job_entry.frame_first + (job_entry.expected_stop + 1) * per_vector - 1;
     end
   endfunction
 
@@ -350,6 +379,25 @@ module kur_stream_tb;
     made.start_delay = 0;
     made.out_beats = downlink ? (antennas + 7) / 8 : 1 + (seq % 3);
     made.last_bytes = downlink ? 4 * (antennas - 8 * ((antennas - 1) / 8)) : 1 + (seq * 7) % 32;
+    made.prior = 1'b0;
+    made.prior_code = CodeOk;
+    made.prior_stop = vectors;
+    made.prior_percent = 100;
+    made.prior_delay = 0;
+    made.abort_delay = 0;
+    made.expected_override = -1;
+    return made;
+  endfunction
+
+  // An uplink job with the a priori flag, its a priori frame ending in the
+  // given code and stop
+  function automatic tb_job_t make_prior_job(int unsigned seq, int unsigned antennas,
+                                             int unsigned vectors, int unsigned group,
+                                             int unsigned code, int unsigned stop);
+    tb_job_t made = make_job(seq, 0, antennas, vectors, group);
+    made.prior = 1'b1;
+    made.prior_code = code;
+    made.prior_stop = (code == CodePriorTag) ? 0 : (code == CodePriorShort) ? stop : vectors;
     return made;
   endfunction
 
@@ -380,7 +428,7 @@ module kur_stream_tb;
         source_index++;
       end
       if (!(ingress_req.tvalid && !ingress_rsp.tready)) begin
-        if (source_index < beats.size() && draw(source_percent)) begin
+        if (source_index < beats.size() && source_index < source_limit && draw(source_percent)) begin
           ingress_req.tvalid <= 1'b1;
           ingress_req.tdata <= beats[source_index].data;
           ingress_req.tlast <= beats[source_index].last;
@@ -407,13 +455,18 @@ module kur_stream_tb;
 
   // As the job unit does, merge an abort a cycle after it takes effect, and
   // show it at once from the registered admitted count
-  assign abort_first = abort_pending && !(kept && (job_stop_q == vectors_admitted));
+  assign abort_first = abort_pending &&
+      !(kept && (job_stop_q == vectors_admitted) && (job_code_q <= CodeAborted));
   assign job_stop = abort_pending ? vectors_admitted : job_stop_q;
   assign job_code = abort_first ? CodeAborted : job_code_q;
   int unsigned commits;
   int unsigned frames;
   logic chan_err_valid;
   err_evt_t chan_err;
+  logic prior_err_valid;
+  err_evt_t prior_err;
+  int unsigned abort_wait;
+  int unsigned prior_waits;
   bit stream_err_seen;
   err_evt_t stream_err_last;
   int unsigned admitted_at_close;
@@ -472,6 +525,7 @@ module kur_stream_tb;
             job.antennas <= AntennaCountW'(entry.antennas);
             job.vectors <= VecIdxW'(entry.vectors);
             job.group <= 16'(entry.group);
+            job.prior <= entry.prior;
             job_start <= 1'b1;
             job_active <= 1'b1;
             job_code_q <= entry.malformed ? CodeMalformed : CodeOk;
@@ -480,6 +534,7 @@ module kur_stream_tb;
             frozen <= 1'b0;
             aborted <= 1'b0;
             commits <= 0;
+            abort_wait <= 0;
             stream_err_seen <= 1'b0;
             job_state <= 1;
           end
@@ -508,11 +563,30 @@ module kur_stream_tb;
             winner = chan_err;
             take   = 1'b1;
           end
+          if (open && prior_err_valid && key(prior_err.stop, prior_err.code) < best) begin
+            best   = key(prior_err.stop, prior_err.code);
+            winner = prior_err;
+            take   = 1'b1;
+          end
           // The abort stops behind the vectors admitted up to its own cycle
           if (entry.abort_at >= 0 && !aborted && open && (admitted_now >= entry.abort_at)) begin
-            aborted <= 1'b1;
-            abort_pending <= 1'b1;
-            $display("[%0d] abort job %0d at %0d admitted", cycle, entry.seq, admitted_now);
+            if (abort_wait == entry.abort_delay) begin
+              aborted <= 1'b1;
+              abort_pending <= 1'b1;
+              $display("[%0d] abort job %0d at %0d admitted", cycle, entry.seq, admitted_now);
+            end else begin
+              abort_wait <= abort_wait + 1;
+            end
+          end
+          // The error beat of a kept prior tag or short comes after the check
+          if (egress_commit && !frozen && entry.check_beat >= 0 &&
+              source_index <= entry.check_beat) begin
+            error($sformatf(
+                  "job %0d: last beat presented with %0d ingress beats taken, check needs %0d",
+                  entry.seq,
+                  source_index,
+                  entry.check_beat + 1
+                  ));
           end
           if (abort_pending && key(vectors_admitted, CodeAborted) < best) begin
             best   = key(vectors_admitted, CodeAborted);
@@ -593,6 +667,53 @@ module kur_stream_tb;
           publish_wait <= publish_wait - 1;
         end
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // A priori stand-in: whole vectors received, then the frame's error
+  // ---------------------------------------------------------------------------
+
+  int unsigned prior_wait;
+  bit prior_raised;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n || job_start) begin
+      prior_count <= '0;
+      prior_wait <= 0;
+      prior_raised <= 1'b0;
+      prior_err_valid <= 1'b0;
+    end else if (job_index < jobs.size()) begin
+      automatic tb_job_t entry = jobs[job_index];
+      prior_err_valid <= 1'b0;
+      if (job_active && job_state == 1 && entry.prior && !entry.malformed) begin
+        if (32'(prior_count) < entry.prior_stop) begin
+          if (draw(entry.prior_percent)) prior_count <= prior_count + 1'b1;
+        end else if (entry.prior_code != CodeOk && !prior_raised) begin
+          if (prior_wait == entry.prior_delay) begin
+            prior_err_valid <= 1'b1;
+            prior_err <= '{
+                code: code_e'(entry.prior_code),
+                stop: VecIdxW'(entry.prior_stop),
+                fault: VecIdxW'(entry.prior_stop)
+            };
+            prior_raised <= 1'b1;
+          end else begin
+            prior_wait <= prior_wait + 1;
+          end
+        end
+      end
+    end
+  end
+
+  // Cycles in which admission waits only for the a priori count
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prior_waits <= 0;
+    end else if (job_active && job.prior && vectors_admitted == prior_count &&
+                 vectors_admitted < job_stop && u_dut.u_admit.state_q == 2'd2 &&
+                 u_dut.u_admit.ctx_ok && u_dut.u_ingress.count_q > 1) begin
+      prior_waits <= prior_waits + 1;
     end
   end
 
@@ -705,6 +826,11 @@ module kur_stream_tb;
               ctx_status[slot].failed
               ));
       end
+      if (entry.prior && admit_count >= 32'(prior_count)) begin
+        error($sformatf(
+              "vector %0d admitted with the a priori of %0d vectors whole", admit_count, prior_count
+              ));
+      end
       if (vectors_admitted != VecIdxW'(admit_count)) begin
         error($sformatf(
               "admitted count %0d in the cycle of admission %0d", vectors_admitted, admit_count + 1
@@ -773,6 +899,11 @@ module kur_stream_tb;
             ));
     end else if (entry.abort_at == 0 && code != CodeAborted) begin
       error($sformatf("job %0d: aborted in its start cycle with code %0d", entry.seq, code));
+    end else if (entry.expected_override >= 0 && code != entry.expected_override) begin
+      error($sformatf("job %0d: code %0d, expected %0d", entry.seq, code, entry.expected_override));
+    end
+    if (entry.check_beat >= 0 && stream_err_seen) begin
+      error($sformatf("job %0d: stream error with a priori code %0d kept", entry.seq, code));
     end
     if (stream_err_seen) begin
       if (stream_err_last.code != code_e'(entry.stream_code) ||
@@ -850,6 +981,7 @@ module kur_stream_tb;
     beats.delete();
     jobs.delete();
     source_index = 0;
+    source_limit = '1;
     job_index = 0;
     repeat (2) @(posedge clk);
   endtask
@@ -1093,6 +1225,141 @@ module kur_stream_tb;
     run_case("reset", errors_at_start, 20000);
   endtask
 
+  // A priori jobs: admission behind the a priori count, codes 9 to 11 and
+  // the check of the ingress frame at a kept prior tag or short stop
+  task automatic case_prior();
+    int unsigned errors_at_start;
+    tb_job_t entry;
+    errors_at_start = errors;
+    begin_case("a priori admission, codes and the check at the kept stop");
+    source_percent = 80;
+    vec_ready_percent = 80;
+    out_percent = 80;
+    egress_ready_percent = 80;
+    ctx_delay_max = 6;
+
+    // Slow a priori: admission waits on the count, plain jobs never do
+    entry = make_prior_job(70, 32, 30, 10, CodeOk, 0);
+    entry.prior_percent = 4;
+    add_job(entry, FaultNone, 0);
+    add_job(make_job(71, 0, 16, 12, 4), FaultNone, 0);
+
+    // Prior long alone and against stream long
+    add_job(make_prior_job(72, 32, 6, 3, CodePriorLong, 0), FaultNone, 0);
+    add_job(make_prior_job(73, 16, 6, 3, CodePriorLong, 0), FaultLong, 2);
+
+    // Prior tag: the frame is still sought and vector 0 checked; a clean
+    // frame is left for the next job to drop
+    entry = make_prior_job(74, 32, 8, 4, CodePriorTag, 0);
+    entry.prior_delay = 30;
+    add_job(entry, FaultNone, 0);
+    add_job(make_job(75, 0, 32, 5, 4), FaultNone, 0);
+
+    // Prior tag against a missing frame, TLAST and a marker inside vector 0
+    jobs.push_back(make_prior_job(76, 32, 8, 4, CodePriorTag, 0));
+    add_job(make_job(77, 0, 32, 4, 4), FaultNone, 0);
+    entry = make_prior_job(78, 32, 8, 4, CodePriorTag, 0);
+    entry.prior_delay = 10;
+    add_job(entry, FaultTlastInside, 0);
+    add_job(make_prior_job(79, 32, 8, 4, CodePriorTag, 0), FaultMarkerInside, 1);
+
+    // Prior short at 5 of two-beat vectors: clean, then a marker on the first
+    // beat, TLAST on the first beat and a marker on the second of vector 5
+    add_job(make_prior_job(80, 32, 12, 4, CodePriorShort, 5), FaultNone, 0);
+    add_job(make_prior_job(81, 32, 12, 4, CodePriorShort, 5), FaultMarkerInside, 10);
+    entry = make_prior_job(82, 32, 12, 4, CodePriorShort, 5);
+    entry.prior_delay = 60;
+    add_job(entry, FaultTlastInside, 10);
+    add_job(make_prior_job(83, 32, 12, 4, CodePriorShort, 5), FaultMarkerInside, 11);
+
+    // Prior short at 4 of one-beat vectors: a marker on vector 4, TLAST on
+    // vector 4 (short at 5, which loses) and TLAST on vector 3 (short at 4)
+    add_job(make_prior_job(84, 16, 10, 5, CodePriorShort, 4), FaultMarkerInside, 4);
+    add_job(make_prior_job(85, 16, 10, 5, CodePriorShort, 4), FaultEarlyTlast, 4);
+    entry = make_prior_job(86, 16, 10, 5, CodePriorShort, 4);
+    entry.prior_delay = 80;
+    add_job(entry, FaultEarlyTlast, 3);
+
+    // Prior short raised long after admission reached its stop, and a
+    // channel failing at the same stop
+    entry = make_prior_job(87, 32, 10, 3, CodePriorShort, 6);
+    entry.prior_delay = 300;
+    add_job(entry, FaultNone, 0);
+    entry = make_prior_job(88, 32, 10, 3, CodePriorShort, 6);
+    entry.fail_channel = 2;
+    add_job(entry, FaultNone, 0);
+
+    // Prior tag and an abort in the start cycle
+    entry = make_prior_job(89, 32, 6, 3, CodePriorTag, 0);
+    entry.abort_at = 0;
+    entry.prior_delay = 20;
+    add_job(entry, FaultNone, 0);
+
+    // Downlink and plain uplink after them
+    add_job(make_job(90, 1, 24, 7, 3), FaultNone, 0);
+    add_job(make_job(91, 0, 32, 9, 3), FaultNone, 0);
+    prepare();
+    run_case("a priori", errors_at_start, 60000);
+    $display("[%0d] %0d cycles in which admission waited for the a priori count", cycle,
+             prior_waits);
+    if (prior_waits < 100) begin
+      error("admission hardly waited for the a priori count");
+      passed--;
+      failed++;
+    end
+  endtask
+
+  // The ingress of the vector at a kept prior short stop arrives late, or not
+  // before an abort ends the job
+  task automatic case_prior_late();
+    int unsigned errors_at_start;
+    int unsigned hold;
+    tb_job_t entry;
+    errors_at_start = errors;
+    begin_case("a priori short with the ingress of its stop held back");
+    source_percent = 100;
+    vec_ready_percent = 100;
+    out_percent = 100;
+    egress_ready_percent = 100;
+    ctx_delay_max = 0;
+
+    // The source stops before vector 3 until an abort has ended the job
+    entry = make_prior_job(100, 32, 8, 4, CodePriorShort, 3);
+    entry.abort_at = 3;
+    entry.abort_delay = 150;
+    entry.expected_override = CodeAborted;
+    hold = beats.size() + 3 * 2;
+    add_job(entry, FaultNone, 0);
+    add_job(make_job(101, 0, 32, 4, 4), FaultNone, 0);
+    prepare();
+    source_limit = hold;
+    fork
+      begin
+        wait (job_index == 1);
+        source_limit = '1;
+      end
+    join_none
+    run_case("a priori late ingress, abort", errors_at_start, 20000);
+
+    // The source stops before vector 3 for 300 cycles; the error beat waits
+    errors_at_start = errors;
+    begin_case("a priori short with the ingress of its stop late");
+    entry = make_prior_job(102, 32, 8, 4, CodePriorShort, 3);
+    hold = beats.size() + 3 * 2;
+    add_job(entry, FaultNone, 0);
+    add_job(make_job(103, 0, 32, 4, 4), FaultNone, 0);
+    prepare();
+    source_limit = hold;
+    fork
+      begin
+        wait (vectors_admitted == 3 && job_index == 0);
+        repeat (300) @(posedge clk);
+        source_limit = '1;
+      end
+    join_none
+    run_case("a priori late ingress", errors_at_start, 20000);
+  endtask
+
   initial begin
     $display("stream bench, seed %h", rng);
     case_clean();
@@ -1101,6 +1368,8 @@ module kur_stream_tb;
     case_buffer();
     case_rate();
     case_reset();
+    case_prior();
+    case_prior_late();
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
