@@ -211,6 +211,9 @@ module tb_context;
           row.ctx = CtxW'(ctx);
           row.level = LayerW'(level);
           row.last = (level == int'(job.layers) - 1);
+          row.clip_dist = ClipW'($urandom());
+          row.prior_w = $urandom();
+          row.beta = 16'($urandom());
           @(negedge clk);
         end
         row_valid  = 1'b0;
@@ -236,6 +239,21 @@ module tb_context;
       end
       gram_row++;
     end
+  end
+
+  // Broadcast beats leave one cycle after they arrive, every field unchanged
+  ctx_bcast_t row_q;
+  int bcast_beats;
+  always @(posedge clk) begin
+    if (rst_n && bcast_valid) begin
+      bcast_beats++;
+      if (bcast !== row_q) begin
+        $error("broadcast beat of context %0d level %0d differs from the one received", bcast.ctx,
+               bcast.level);
+        mismatches++;
+      end
+    end
+    if (row_valid) row_q <= row;
   end
 
   // Bank reader: keeps asking for rows of context 0 to collide with the
@@ -461,6 +479,8 @@ module tb_context;
     run("read_error", 8, 16, 60, 6, 1 << 23, 2, -1);
     run("pivot", 2, 32, 50, 5, 1 << 23, -1, 3);
     run("stopped", 8, 32, 90, 10, 37, -1, -1);
+    $display("%0d broadcast beats compared", bcast_beats);
+    check(bcast_beats != 0, "broadcast beats passed on");
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
