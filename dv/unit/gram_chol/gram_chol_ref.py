@@ -330,6 +330,9 @@ def prior_weight_cases(rng, model):
                 if 2 * exponent - w_job.x - 9 == shift:
                     pairs.append((n0, llr_scale))
                     break
+        # A downlink job need not set N0 or llr_scale, and its weight is zero
+        if exponent != -8:
+            pairs += [(0, 256), (256, 0)]
         for n0, llr_scale in pairs:
             h, direction, mod, rho = exponent_channel(rng, exponent)
             case = base_case(rng, "prior_w", 1, h.shape[0])
