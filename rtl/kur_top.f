@@ -17,6 +17,7 @@ rtl/kur_stream_ingress.sv
 rtl/kur_stream_admit.sv
 rtl/kur_stream_egress.sv
 rtl/kur_stream.sv
+rtl/kur_prior.sv
 rtl/kur_context.sv
 rtl/kur_rsqrt.sv
 rtl/kur_float_norm.sv
