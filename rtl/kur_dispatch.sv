@@ -9,12 +9,14 @@ module kur_dispatch
     parameter type res_t = kur_pkg::res_beat_t,
     parameter type wr_t = kur_pkg::rob_wr_t,
     parameter type beat_t = kur_pkg::out_beat_t,
+    parameter type head_t = kur_pkg::prior_head_t,
+    parameter type prior_wr_t = kur_pkg::prior_wr_t,
     localparam int unsigned Engines = Cfg.num_engines
 ) (
     input logic clk_i,
     input logic rst_ni,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the budget and modulation fields of the shared job struct are used
+    // Only the budget, modulation and a priori fields of the shared job struct are used
     input job_t job_i,
     // verilator lint_on UNUSEDSIGNAL
     input logic job_start_i,
@@ -26,6 +28,12 @@ module kur_dispatch
     output logic [Engines-1:0] start_valid_o,
     input logic [Engines-1:0] start_ready_i,
     output start_t start_o,
+
+    input logic prior_head_valid_i,
+    input head_t prior_head_i,
+    output logic prior_pop_o,
+    output logic prior_wr_valid_o,
+    output prior_wr_t prior_wr_o,
 
     input  logic [Engines-1:0] eng_res_valid_i,
     output logic [Engines-1:0] eng_res_ready_o,
@@ -62,6 +70,10 @@ module kur_dispatch
 
   logic offer;
   logic handoff;
+  logic prior_ready;
+  logic prior_handoff;
+  logic [MaxBits-1:0][LlrW-1:0] prior_la;
+  logic [LlrMagW-1:0] prior_a_max;
   logic [Engines-1:0] last_engine_q;
   logic [VecIdxW-1:0] handoff_count_q;
   logic [HeldW-1:0] held_q;
@@ -137,8 +149,11 @@ module kur_dispatch
       .cap_rd_o(cap_rd)
   );
 
+  // Hand off an a priori vector only together with its FIFO head
+  assign prior_ready = !job_i.prior || prior_head_valid_i;
+
   // Grant the head to one ready engine, round robin
-  assign offer = head_valid && cap_valid && !job_start_i;
+  assign offer = head_valid && cap_valid && prior_ready && !job_start_i;
 
   // Lowest ready engine after the last one served, else the lowest overall
   function automatic logic [Engines-1:0] round_robin(logic [Engines-1:0] requests,
@@ -166,6 +181,10 @@ module kur_dispatch
     end
   end
 
+  // Take the a priori from the FIFO head, zero in a plain job
+  assign prior_la = job_i.prior ? prior_head_i.la : '0;
+  assign prior_a_max = job_i.prior ? prior_head_i.a_max : '0;
+
   always_comb begin
     start_o = '0;
     start_o.seq = head.seq;
@@ -173,6 +192,22 @@ module kur_dispatch
     start_o.ctx = head.ctx;
     start_o.cap = cap;
     start_o.z = head.z;
+    start_o.la = prior_la;
+    start_o.a_max = prior_a_max;
+  end
+
+  // Pop the FIFO head and write the slot store at an a priori hand-off. Take
+  // the hand-off from the readies rather than from the grant: the same
+  // condition, but clear of the round robin, so that both reach their units
+  // early in the cycle.
+  assign prior_handoff = offer && job_i.prior && (start_ready_i != '0);
+  assign prior_pop_o = prior_handoff;
+  assign prior_wr_valid_o = prior_handoff;
+
+  always_comb begin
+    prior_wr_o = '0;
+    prior_wr_o.slot = SlotW'(slot);
+    prior_wr_o.la = prior_la;
   end
 
   // Count hand-offs and vectors holding a slot
@@ -266,6 +301,17 @@ module kur_dispatch
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_start_i |-> idle_o)
   else $error("kur_dispatch: job started while busy");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   head_valid && job_i.prior && !job_start_i |-> prior_head_valid_i)
+  else $error("kur_dispatch: vector waiting without its a priori at the FIFO head");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prior_pop_o == (handoff && job_i.prior))
+  else $error("kur_dispatch: a priori pop apart from an a priori hand-off");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !job_i.prior |-> start_o.la == '0 && start_o.a_max == '0)
+  else $error("kur_dispatch: a priori LLRs handed off in a plain job");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    queue_low_ready == queue_high_ready && head_low_valid == head_high_valid)

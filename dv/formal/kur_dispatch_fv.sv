@@ -116,6 +116,9 @@ module kur_dispatch_fv
   zvec_t zvec;
   logic [Engines-1:0] start_valid;
   tse_start_t start;
+  logic prior_pop;
+  logic prior_wr_valid;
+  prior_wr_t prior_wr;
   logic [Engines-1:0] eng_res_valid;
   logic [Engines-1:0] eng_res_ready;
   res_beat_t [Engines-1:0] eng_res;
@@ -142,6 +145,11 @@ module kur_dispatch_fv
       .start_valid_o(start_valid),
       .start_ready_i(engine_ready_i),
       .start_o(start),
+      .prior_head_valid_i(1'b0),
+      .prior_head_i('0),
+      .prior_pop_o(prior_pop),
+      .prior_wr_valid_o(prior_wr_valid),
+      .prior_wr_o(prior_wr),
       .eng_res_valid_i(eng_res_valid),
       .eng_res_ready_o(eng_res_ready),
       .eng_res_i(eng_res),
