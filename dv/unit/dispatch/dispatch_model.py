@@ -1,9 +1,9 @@
 #!/usr/bin/env python3
 """Stimulus and expected results for the dispatch and soft-output bench.
 
-The node-budget ledger, the LLR arithmetic and the egress byte order follow
-the dispatch chapter of the specification. Each job is written as one block
-of text lines that the bench reads with $fscanf.
+The node-budget ledger, the LLR arithmetic, the a priori hand-off and the
+egress byte order follow the dispatch chapter of the specification. Each job
+is written as one block of text lines that the bench reads with $fscanf.
 """
 
 import argparse
@@ -33,23 +33,37 @@ def ledger(count, base, limit, want):
     return caps, nodes
 
 
-def llr_byte(diff, has_counter, hyp, mant, exp, clip):
-    if has_counter:
-        shift = exp - 31
-        product = diff * mant
-        if shift >= 0:
-            value = product << shift
-        else:
-            value = (product + (1 << (-shift - 1))) >> -shift
-        magnitude = min(clip, value)
-    else:
-        magnitude = clip
-    llr = -magnitude if hyp else magnitude
-    return llr & 0xFF
+def scaled_diff(diff, mant, exp):
+    """D, the difference times the context scale, rounded half up."""
+    shift = exp - 31
+    product = diff * mant
+    if shift >= 0:
+        return product << shift
+    return (product + (1 << (-shift - 1))) >> -shift
 
 
-def vector_bytes(layers, mods, perm, hyp, has, diff, mant, exp, clip):
-    tree = [llr_byte(diff[e], has[e], hyp[e], mant, exp, clip) for e in range(MAX_BITS)]
+def llr_value(diff, has_counter, hyp, mant, exp, clip, prior, extrinsic):
+    """One LLR as a signed integer; prior is the bit's a priori byte."""
+    sign = -1 if hyp else 1
+    if not has_counter:
+        return sign * clip
+    value = scaled_diff(diff, mant, exp)
+    if not extrinsic:
+        return sign * min(clip, value)
+    prior = max(prior, -127)
+    return max(-clip, min(clip, sign * value - prior))
+
+
+def signed_byte(value):
+    return value - 256 if value >= 128 else value
+
+
+def vector_bytes(layers, mods, perm, hyp, has, diff, mant, exp, clip, empty=False,
+                 prior=None, extrinsic=False):
+    """Output row in original layer order; prior holds the row's a priori bytes."""
+    if empty:
+        return [0] * MAX_BITS
+    prior = prior or [0] * MAX_BITS
     tree_start = []
     position = 0
     for level in range(layers):
@@ -60,7 +74,10 @@ def vector_bytes(layers, mods, perm, hyp, has, diff, mant, exp, clip):
     for layer in range(layers):
         level = perm.index(layer)
         for bit in range(BITS_PER_SYMBOL[mods[layer]]):
-            out[row + bit] = tree[tree_start[level] + bit]
+            entry = tree_start[level] + bit
+            value = llr_value(diff[entry], has[entry], hyp[entry], mant, exp, clip,
+                              signed_byte(prior[row + bit]), extrinsic)
+            out[row + bit] = value & 0xFF
         row += BITS_PER_SYMBOL[mods[layer]]
     return out
 
@@ -76,12 +93,32 @@ def random_diff(rng):
     return rng.randrange(0, 1 << 20)
 
 
-def make_job(rng, spec):
+def prior_bytes(rng, bits):
+    """A priori row of a vector: zeros, extremes and random bytes, zero at and above B."""
+    row = [0] * MAX_BITS
+    for index in range(bits):
+        pick = rng.random()
+        if pick < 0.25:
+            row[index] = 0
+        elif pick < 0.35:
+            row[index] = rng.choice([0x80, 0x81, 0x7F, 0x01, 0xFF])
+        else:
+            row[index] = rng.randrange(256)
+    return row
+
+
+def prior_max(row):
+    return max(min(127, abs(signed_byte(value))) for value in row)
+
+
+def make_job(rng, prior_rng, spec):
     layers = spec["layers"]
     mods = spec.get("mods") or [rng.randrange(4) for _ in range(layers)]
     mods = mods + [0] * (MAX_LAYERS - len(mods))
     count = spec["vectors"]
     group = spec["group"]
+    prior = spec.get("prior", False)
+    extrinsic = prior and not spec.get("posterior", False)
     contexts = []
     for index in range(4):
         perm = list(range(layers))
@@ -111,12 +148,26 @@ def make_job(rng, spec):
                 tie = (2 * rng.randrange(0, 64) + 1) << (31 - exp - 16)
                 if rng.random() < 0.3 and tie < (1 << 24):
                     diff[e] = tie
-        if rng.random() < 0.02:
+        empty = rng.random() < 0.02
+        if empty:
             # Aborted with no leaf: every bit has a counter and a zero difference
             has = [1 if e < bits else 0 for e in range(MAX_BITS)]
             diff = [0] * MAX_BITS
-        out = vector_bytes(layers, mods, perm, hyp, has, diff, mant, exp, spec["clip"])
-        vectors.append((ctx, want[vector], caps[vector], nodes[vector], hyp, has, diff, out))
+        if prior:
+            # Differences above 2^24 come only with the extrinsic widening
+            for e in range(bits):
+                if not empty and prior_rng.random() < 0.05:
+                    diff[e] = prior_rng.randrange(1 << 24, 1 << 25)
+            la = prior_bytes(prior_rng, bits)
+            a_max = prior_max(la)
+        else:
+            # A plain job must ignore whatever the FIFO head shows
+            la = [prior_rng.randrange(256) for _ in range(MAX_BITS)]
+            a_max = prior_rng.randrange(128)
+        out = vector_bytes(layers, mods, perm, hyp, has, diff, mant, exp, spec["clip"], empty,
+                           la if prior else None, extrinsic)
+        vectors.append((ctx, want[vector], caps[vector], nodes[vector], hyp, has, diff, out,
+                        empty, la, a_max))
     return layers, mods, bits, contexts, vectors
 
 
@@ -128,7 +179,7 @@ JOBS = [
     dict(name="eight layers, credit", layers=8, mods=[2] * 8, vectors=700, group=96,
          base=48, limit=40, clip=127, want=(8, 90)),
     dict(name="mixed QPSK and 256-QAM", layers=4, mods=[0, 3, 3, 0], vectors=400, group=50,
-         base=24, limit=16, clip=100, want=(4, 60)),
+         base=24, limit=16, clip=100, want=(4, 60), reset_at=600),
     dict(name="one layer QPSK", layers=1, mods=[0], vectors=300, group=7,
          base=2, limit=3, clip=31, want=(1, 4)),
     dict(name="credit disabled", layers=3, mods=[2, 2, 2], vectors=260, group=96,
@@ -139,6 +190,17 @@ JOBS = [
          base=65500, limit=65535, clip=90, want=(1, 65535)),
     dict(name="full rate, one-beat vectors", layers=2, mods=[1, 1], vectors=1000, group=96,
          base=8, limit=8, clip=127, want=(2, 12), rate=True),
+    dict(name="a priori, extrinsic, eight 256-QAM layers", layers=8, mods=[3] * 8, vectors=400,
+         group=64, base=40, limit=30, clip=127, want=(8, 90), prior=True, reset_at=700),
+    dict(name="a priori, posterior, random modulations", layers=5, mods=None, vectors=300,
+         group=40, base=30, limit=20, clip=100, want=(4, 80), prior=True, posterior=True),
+    dict(name="a priori, extrinsic, low clip, extreme scales", layers=3, mods=[1, 2, 3],
+         vectors=300, group=25, base=20, limit=65535, clip=40, want=(1, 120), prior=True,
+         extreme_scale=True),
+    dict(name="a priori, extrinsic, full rate", layers=2, mods=[1, 1], vectors=1000, group=96,
+         base=8, limit=8, clip=127, want=(2, 12), rate=True, prior=True),
+    dict(name="plain after a priori", layers=4, mods=[2, 2, 2, 2], vectors=200, group=50,
+         base=24, limit=16, clip=127, want=(4, 60)),
 ]
 
 
@@ -148,25 +210,33 @@ def main():
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     rng = random.Random(args.seed)
+    # A second generator for the a priori bytes leaves the plain jobs' draws as they were
+    prior_rng = random.Random(args.seed * 1000003 + 17)
     with open(args.out, "w") as out:
         out.write("jobs %d\n" % len(JOBS))
         for number, spec in enumerate(JOBS):
-            layers, mods, bits, contexts, vectors = make_job(rng, spec)
-            reset_at = 600 if number == 1 else 0
-            out.write("job %d %s %d %d %d %d %d %d %d\n" % (
+            layers, mods, bits, contexts, vectors = make_job(rng, prior_rng, spec)
+            prior = spec.get("prior", False)
+            posterior = spec.get("posterior", False)
+            out.write("job %d %s %d %d %d %d %d %d %d %d %d\n" % (
                 layers, " ".join(str(mod) for mod in mods), spec["base"], spec["limit"],
-                spec["clip"], len(vectors), bits, reset_at, 1 if spec.get("rate") else 0))
+                spec["clip"], len(vectors), bits, spec.get("reset_at", 0),
+                1 if spec.get("rate") else 0, 1 if prior else 0, 1 if posterior else 0))
             for mant, exp, perm in contexts:
                 levels = perm + [0] * (MAX_LAYERS - len(perm))
                 out.write("ctx %d %d %s\n" % (mant, exp, " ".join(str(layer) for layer in levels)))
-            for ctx, want, cap, used, hyp, has, diff, expected in vectors:
-                out.write("vec %d %d %d %d %s %s %s %s\n" % (
+            for (ctx, want, cap, used, hyp, has, diff, expected, empty, la,
+                 a_max) in vectors:
+                out.write("vec %d %d %d %d %s %s %d %d %s %s %s\n" % (
                     ctx, want, cap, used, bits_to_hex(hyp), bits_to_hex(has),
-                    " ".join("%06x" % value for value in diff),
-                    " ".join("%02x" % value for value in expected)))
-            print("model: job %d (%s): %d vectors, %d bytes each, caps %d to %d" % (
+                    1 if empty else 0, a_max,
+                    " ".join("%07x" % value for value in diff),
+                    " ".join("%02x" % value for value in expected),
+                    " ".join("%02x" % value for value in la)))
+            mode = ("posterior" if posterior else "extrinsic") if prior else "plain"
+            print("model: job %d (%s): %d vectors, %d bytes each, caps %d to %d, %s" % (
                 number, spec["name"], len(vectors), bits,
-                min(v[2] for v in vectors), max(v[2] for v in vectors)))
+                min(v[2] for v in vectors), max(v[2] for v in vectors), mode))
     return 0
 
 

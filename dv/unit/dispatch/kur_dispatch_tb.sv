@@ -37,6 +37,11 @@ module kur_dispatch_tb;
   logic [Engines-1:0] start_valid;
   logic [Engines-1:0] start_ready;
   tse_start_t start;
+  logic prior_head_valid;
+  prior_head_t prior_head;
+  logic prior_pop;
+  logic prior_wr_valid;
+  prior_wr_t prior_wr;
   logic [Engines-1:0] eng_res_valid;
   logic [Engines-1:0] eng_res_ready;
   res_beat_t [Engines-1:0] eng_res;
@@ -73,6 +78,11 @@ module kur_dispatch_tb;
       .start_valid_o(start_valid),
       .start_ready_i(start_ready),
       .start_o(start),
+      .prior_head_valid_i(prior_head_valid),
+      .prior_head_i(prior_head),
+      .prior_pop_o(prior_pop),
+      .prior_wr_valid_o(prior_wr_valid),
+      .prior_wr_o(prior_wr),
       .eng_res_valid_i(eng_res_valid),
       .eng_res_ready_o(eng_res_ready),
       .eng_res_i(eng_res),
@@ -100,6 +110,8 @@ module kur_dispatch_tb;
       .res_valid_i(res_valid),
       .res_ready_o(res_ready),
       .res_i(res),
+      .prior_wr_valid_i(prior_wr_valid),
+      .prior_wr_i(prior_wr),
       .rob_wr_valid_o(rob_wr_valid),
       .rob_wr_o(rob_wr),
       .release_valid_o(release_valid),
@@ -190,6 +202,72 @@ module kur_dispatch_tb;
   end
 
   // ---------------------------------------------------------------------------
+  // A priori FIFO head and slot-store writes
+  // ---------------------------------------------------------------------------
+
+  // The head shows the next vector's a priori from well before its hand-off,
+  // as admission ensures. In a plain job it shows junk, valid or not, which
+  // the dispatcher must neither pass on nor wait for.
+  int unsigned pops = 0;
+  int unsigned store_writes = 0;
+  longint unsigned head_state = 31;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pops = 0;
+      store_writes = 0;
+      prior_head_valid <= 1'b0;
+      prior_head <= '0;
+    end else begin
+      automatic bit handoff = (start_valid != '0);
+      automatic bit write_ok;
+      automatic bit show;
+      automatic int unsigned shown;
+
+      // Check the pop and the store write against the hand-off
+      if (handoff || prior_pop || prior_wr_valid) begin
+        check(prior_pop == (prior_job && handoff) && prior_wr_valid == prior_pop, $sformatf(
+              "pop %0b and store write %0b at hand-off %b in a job with a priori flag %0b",
+              prior_pop,
+              prior_wr_valid,
+              start_valid,
+              prior_job
+              ));
+      end
+      if (prior_wr_valid) begin
+        write_ok = prior_job && store_writes < prior.size();
+        write_ok = write_ok && int'(prior_wr.slot) == store_writes % 128;
+        write_ok = write_ok && prior_wr.la == prior_row(store_writes);
+        check(write_ok, $sformatf(
+              "store write %0d: slot %0d or its LLRs differ from the model",
+              store_writes,
+              prior_wr.slot
+              ));
+        store_writes++;
+      end
+      if (prior_pop) begin
+        pops++;
+      end
+
+      // Show the next head
+      if (prior_job) begin
+        shown = pops;
+        show  = (pops < prior.size());
+      end else begin
+        shown = next_random(head_state) % (prior.size() > 0 ? prior.size() : 1);
+        show  = chance(head_state, 50);
+      end
+      prior_head_valid <= show;
+      if (shown < prior.size()) begin
+        prior_head.la <= prior_row(shown);
+        prior_head.a_max <= LlrMagW'(prior_max[shown]);
+      end else begin
+        prior_head <= '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Job driver
   // ---------------------------------------------------------------------------
 
@@ -204,6 +282,9 @@ module kur_dispatch_tb;
   int bits;
   int reset_at;
   int rate;
+  int prior_flag;
+  int posterior_flag;
+  int empty_flag;
   int ctx_mant[NumContexts];
   int ctx_exp[NumContexts];
   int ctx_layer[NumContexts][MaxLayers];
@@ -213,7 +294,17 @@ module kur_dispatch_tb;
     void'($fscanf(fd, " %d", layers));
     for (int layer = 0; layer < MaxLayers; layer++) void'($fscanf(fd, " %d", mods[layer]));
     void'($fscanf(
-        fd, " %d %d %d %d %d %d %d", base_budget, credit_limit, clip, vectors, bits, reset_at, rate
+        fd,
+        " %d %d %d %d %d %d %d %d %d",
+        base_budget,
+        credit_limit,
+        clip,
+        vectors,
+        bits,
+        reset_at,
+        rate,
+        prior_flag,
+        posterior_flag
     ));
     for (int ctx = 0; ctx < NumContexts; ctx++) begin
       void'($fscanf(fd, " %s %d %d", word, ctx_mant[ctx], ctx_exp[ctx]));
@@ -229,23 +320,32 @@ module kur_dispatch_tb;
     has_counter = new[vectors];
     diff = new[vectors];
     row = new[vectors];
+    empty = new[vectors];
+    prior = new[vectors];
+    prior_max = new[vectors];
     for (int vector = 0; vector < vectors; vector++) begin
       void'($fscanf(
           fd,
-          " %s %d %d %d %d %h %h",
+          " %s %d %d %d %d %h %h %d %d",
           word,
           vec_ctx[vector],
           want[vector],
           cap[vector],
           nodes[vector],
           hyp[vector],
-          has_counter[vector]
+          has_counter[vector],
+          empty_flag,
+          prior_max[vector]
       ));
+      empty[vector] = (empty_flag != 0);
       for (int bit_index = 0; bit_index < MaxBits; bit_index++) begin
         void'($fscanf(fd, " %h", diff[vector][bit_index]));
       end
       for (int byte_index = 0; byte_index < RowBytes; byte_index++) begin
         void'($fscanf(fd, " %h", row[vector][byte_index]));
+      end
+      for (int byte_index = 0; byte_index < RowBytes; byte_index++) begin
+        void'($fscanf(fd, " %h", prior[vector][byte_index]));
       end
     end
     bits_per_vector = bits;
@@ -260,7 +360,13 @@ module kur_dispatch_tb;
     job.llr_clip = 7'(clip);
     job.base_budget = BudgetW'(base_budget);
     job.credit_limit = BudgetW'(credit_limit);
+    job.prior = (prior_flag != 0);
+    job.posterior = (posterior_flag != 0);
+    prior_job = (prior_flag != 0);
+    posterior_job = (posterior_flag != 0);
     next_handoff = 0;
+    pops = 0;
+    store_writes = 0;
     received = 0;
     nodes_total = 0;
     foreach (releases[ctx]) releases[ctx] = 0;
@@ -333,6 +439,13 @@ module kur_dispatch_tb;
       expected_nodes += nodes[vector];
       expected_releases[vec_ctx[vector]]++;
     end
+    check(pops == (prior_job ? vectors : 0) && store_writes == pops, $sformatf(
+          "job %0d: %0d pops and %0d store writes for %0d vectors",
+          number,
+          pops,
+          store_writes,
+          vectors
+          ));
     check(nodes_total == expected_nodes, $sformatf(
           "job %0d: %0d nodes reported, model %0d", number, nodes_total, expected_nodes));
     foreach (releases[ctx]) releases_ok &= (releases[ctx] == expected_releases[ctx]);
@@ -344,6 +457,7 @@ module kur_dispatch_tb;
     int jobs;
     bit stopped;
     longint unsigned job_cycles;
+    string mode;
     job = '0;
     job_start = 1'b0;
     zvec_valid = 1'b0;
@@ -355,6 +469,7 @@ module kur_dispatch_tb;
       sink_state   = sink_state + traffic_seed * 7919;
       source_state = source_state + traffic_seed * 104729;
     end
+    head_state = head_state + traffic_seed * 15485863;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       $display("ERROR: cannot open %s", path);
@@ -371,8 +486,9 @@ module kur_dispatch_tb;
       read_job();
       full_rate = (rate != 0);
       ready_percent = full_rate ? 100 : (number % 2 == 0) ? 70 : 35;
-      $display("[%0d] job %0d: %0d layers, %0d vectors, base %0d, limit %0d", cycle, number,
-               layers, vectors, base_budget, credit_limit);
+      mode = (prior_flag == 0) ? "plain" : (posterior_flag != 0) ? "posterior" : "extrinsic";
+      $display("[%0d] job %0d: %0d layers, %0d vectors, base %0d, limit %0d, %s", cycle, number,
+               layers, vectors, base_budget, credit_limit, mode);
       start_job();
       job_cycles = cycle;
       feed(reset_at, stopped);

@@ -15,6 +15,13 @@ package kur_dispatch_tb_pkg;
   logic [MaxBits-1:0] has_counter[];
   logic [DiffW-1:0] diff[][MaxBits];
   logic [7:0] row[][RowBytes];
+  bit empty[];
+  logic [7:0] prior[][RowBytes];
+  int unsigned prior_max[];
+
+  // A priori mode of the current job
+  bit prior_job = 1'b0;
+  bit posterior_job = 1'b0;
 
   int unsigned bits_per_vector = 0;
   int unsigned next_handoff = 0;
@@ -56,6 +63,13 @@ package kur_dispatch_tb_pkg;
       z[layer].im = ZW'(seq * 15485863 + layer);
     end
     return z;
+  endfunction
+
+  // Hand-off fields that the FIFO head gives a vector
+  function automatic logic [MaxBits-1:0][LlrW-1:0] prior_row(int unsigned seq);
+    logic [MaxBits-1:0][LlrW-1:0] la;
+    for (int index = 0; index < RowBytes; index++) la[index] = prior[seq][index];
+    return la;
   endfunction
 
 endpackage

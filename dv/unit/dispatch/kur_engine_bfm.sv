@@ -42,6 +42,7 @@ module kur_engine_bfm
     value.nodes = BudgetW'(run.cap < want[run.seq] ? run.cap : want[run.seq]);
     value.first = (index == 0);
     value.last = (index == count - 1);
+    value.empty = empty[run.seq];
     for (int lane = 0; lane < ResultBitsPerBeat; lane++) begin
       value.hyp[lane] = hyp[run.seq][index*ResultBitsPerBeat+lane];
       value.has_counter[lane] = has_counter[run.seq][index*ResultBitsPerBeat+lane];
@@ -74,6 +75,14 @@ module kur_engine_bfm
               "vector %0d: cap %0d, model %0d", run.seq, run.cap, cap[run.seq]));
         check(run.slot == run.seq % 128 && run.ctx == vec_ctx[run.seq] && start_i.z == vector_z(
               run.seq), $sformatf("vector %0d: hand-off payload differs", run.seq));
+        // A priori fields from the FIFO head, zero in a plain job
+        if (prior_job) begin
+          check(start_i.la == prior_row(run.seq) && start_i.a_max == LlrMagW'(prior_max[run.seq]),
+                $sformatf("vector %0d: a priori LLRs or A_max differ from the FIFO head", run.seq));
+        end else begin
+          check(start_i.la == '0 && start_i.a_max == '0, $sformatf(
+                "vector %0d: plain job handed off a priori LLRs", run.seq));
+        end
         // Mostly short runs, with a few long ones that hold their slots
         if (full_rate) begin
           latency = 6 + next_random(state) % 20;
