@@ -226,6 +226,12 @@ crossing egress_request -wire near -launch 1950 -capture outside \
 crossing egress_response -wire near -launch outside -capture 1950 \
   -from {outside {}} \
   -to {kur_stream egress_rsp_i*}
+crossing prior_request -wire near -launch outside -capture 1950 \
+  -from {outside {}} \
+  -to {kur_prior prior_req_i*}
+crossing prior_response -wire near -launch 1950 -capture outside \
+  -from {kur_prior prior_rsp_o*} \
+  -to {outside {}}
 
 # Register unit and job unit. The abort request (abort_valid, abort_seq) is
 # decoded from the APB write, the other fields of regs_to_job_t are
@@ -290,6 +296,7 @@ crossing job_state -wire far -launch register -capture 1900 \
   -from {kur_job {job_o* job_start_o job_active_o job_abort_o}} \
   -to {kur_tse {job_i* abort_i}} \
   -to {kur_stream {job_i* job_start_i job_active_i} near 2250} \
+  -to {kur_prior {job_i* job_start_i job_active_i} near 2250} \
   -to {kur_context {job_i* job_start_i job_active_i} near 2250} \
   -to {kur_gram_chol {job_i* job_start_i} near 2250} \
   -to {kur_mac_array {job_i* job_start_i} near 2250} \
@@ -298,11 +305,13 @@ crossing job_state -wire far -launch register -capture 1900 \
   -to {kur_soft_output job_i* near 2250}
 crossing job_code -wire near -launch 1300 -capture 1550 \
   -from {kur_job job_code_o*} \
-  -to {kur_stream job_code_i*}
+  -to {kur_stream job_code_i*} \
+  -to {kur_prior job_code_i*}
 crossing job_stop -wire near -launch 900 -capture 1950 \
   -from {kur_job job_stop_o*} \
   -to {kur_stream job_stop_i*} \
-  -to {kur_context job_stop_i*}
+  -to {kur_context job_stop_i*} \
+  -to {kur_prior job_stop_i*}
 crossing fetch_limit -wire near -launch 1450 -capture 1400 \
   -from {kur_job job_fetch_limit_o*} \
   -to {kur_context job_fetch_limit_i*} \
@@ -318,6 +327,9 @@ crossing pivot_error -wire near -launch large_register -capture 2100 \
 crossing stream_error -wire near -launch register -capture 2250 \
   -from {kur_stream {err_valid_o err_o*}} \
   -to {kur_job {stream_err_valid_i stream_err_i*}}
+crossing prior_error -wire near -launch register -capture 2250 \
+  -from {kur_prior {err_valid_o err_o*}} \
+  -to {kur_job {prior_err_valid_i prior_err_i*}}
 crossing vectors_admitted -wire near -launch register -capture 2250 \
   -from {kur_stream vectors_admitted_o*} \
   -to {kur_job vectors_admitted_i*}
@@ -348,6 +360,11 @@ crossing context_status -wire near -launch register -capture 2250 \
 crossing admission -wire near -launch 2050 -capture 800 \
   -from {kur_stream {admit_valid_o admit_ctx_o*}} \
   -to {kur_context {admit_valid_i admit_ctx_i*}}
+
+# Prior unit: whole vectors in its FIFO to admission
+crossing prior_count -wire near -launch register -capture 2250 \
+  -from {kur_prior count_o*} \
+  -to {kur_stream prior_count_i*}
 
 # Vectors and output beats through the direction multiplexers
 crossing vector_valid -wire {near mux} -launch register -capture 2200 -select {job_state near} \
@@ -458,19 +475,37 @@ crossing engine_result_ready -wire far -launch 2300 -capture 200 \
   -from {kur_dispatch eng_res_ready_o*} \
   -to {kur_tse res_ready_i}
 
+# Prior unit and dispatcher. The FIFO head leaves registers and passes
+# through the dispatcher's plain-job gate into start_o, well inside the
+# engine_start launch. The pop is formed from the engines' readies, not from
+# the grant.
+crossing prior_head -wire near -launch register -capture 2250 \
+  -from {kur_prior {head_valid_o head_o*}} \
+  -to {kur_dispatch {prior_head_valid_i prior_head_i*}}
+crossing prior_pop -wire near -launch 1600 -capture 1250 \
+  -from {kur_dispatch prior_pop_o} \
+  -to {kur_prior pop_i}
+
 # Dispatcher and soft-output unit. The result arbiter forms the unused credit
 # (the nodes field of res_beat_t) by logic, the other fields leave registers.
+# The bit ranges follow the field order of res_beat_t: slot and ctx above
+# the nodes, then first, last, empty, hyp, has_counter and diff.
 crossing result -wire near -launch large_register -capture 2100 \
-  -from {kur_dispatch {res_valid_o {res_o[442:434]} {res_o[417:0]}}} \
-  -to {kur_soft_output {res_valid_i {res_i[442:434]} {res_i[417:0]}}}
+  -from {kur_dispatch {res_valid_o {res_o[459:451]} {res_o[434:0]}}} \
+  -to {kur_soft_output {res_valid_i {res_i[459:451]} {res_i[434:0]}}}
 crossing result_credit -wire near -launch 1750 -capture 1100 \
-  -from {kur_dispatch {res_o[433:418]}} \
-  -to {kur_soft_output {res_i[433:418]}}
+  -from {kur_dispatch {res_o[450:435]}} \
+  -to {kur_soft_output {res_i[450:435]}}
 crossing result_ready -wire near -launch register -capture 2250 \
   -from {kur_soft_output res_ready_o} \
   -to {kur_dispatch res_ready_i}
 crossing reorder_write -wire near -launch register -capture 2250 \
   -from {kur_soft_output {rob_wr_valid_o rob_wr_o*}} \
   -to {kur_dispatch {rob_wr_valid_i rob_wr_i*}}
+# The slot store takes the write straight into its macros. The valid is the
+# pop's, the slot and LLRs arrive earlier.
+crossing slot_store_write -wire near -launch 1600 -capture 1250 \
+  -from {kur_dispatch {prior_wr_valid_o prior_wr_o*}} \
+  -to {kur_soft_output {prior_wr_valid_i prior_wr_i*}}
 
 check_selects
