@@ -10,6 +10,8 @@ module kur_top
     parameter type axi_rsp_t = kur_pkg::axi_rsp_t,
     parameter type ingress_req_t = kur_pkg::ingress_req_t,
     parameter type ingress_rsp_t = kur_pkg::ingress_rsp_t,
+    parameter type prior_req_t = kur_pkg::prior_req_t,
+    parameter type prior_rsp_t = kur_pkg::prior_rsp_t,
     parameter type egress_req_t = kur_pkg::egress_req_t,
     parameter type egress_rsp_t = kur_pkg::egress_rsp_t
 ) (
@@ -21,6 +23,8 @@ module kur_top
     input axi_rsp_t m_axi_rsp_i,
     input ingress_req_t s_axis_req_i,
     output ingress_rsp_t s_axis_rsp_o,
+    input prior_req_t s_axis_prior_req_i,
+    output prior_rsp_t s_axis_prior_rsp_o,
     output egress_req_t m_axis_req_o,
     input egress_rsp_t m_axis_rsp_i,
     output logic irq_o
@@ -78,6 +82,8 @@ module kur_top
   err_evt_t pivot_err;
   logic stream_err_valid;
   err_evt_t stream_err;
+  logic prior_err_valid;
+  err_evt_t prior_err;
 
   logic egress_commit;
   logic egress_done;
@@ -135,6 +141,8 @@ module kur_top
       .pivot_err_i(pivot_err),
       .stream_err_valid_i(stream_err_valid),
       .stream_err_i(stream_err),
+      .prior_err_valid_i(prior_err_valid),
+      .prior_err_i(prior_err),
       .egress_commit_i(egress_commit),
       .egress_done_i(egress_done),
       .vectors_admitted_i(vectors_admitted),
@@ -193,6 +201,11 @@ module kur_top
   logic out_ready;
   out_beat_t out_beat;
 
+  logic [VecIdxW-1:0] prior_count;
+  logic prior_head_valid;
+  prior_head_t prior_head;
+  logic prior_pop;
+
   kur_stream #(
       .Cfg(Cfg),
       .ingress_req_t(ingress_req_t),
@@ -211,6 +224,7 @@ module kur_top
       .job_active_i(job_active),
       .job_code_i(job_code),
       .job_stop_i(job_stop),
+      .prior_count_i(prior_count),
       .err_valid_o(stream_err_valid),
       .err_o(stream_err),
       .ctx_status_i(ctx_status),
@@ -226,6 +240,28 @@ module kur_top
       .egress_done_o(egress_done),
       .vectors_admitted_o(vectors_admitted),
       .vectors_emitted_o(vectors_emitted)
+  );
+
+  kur_prior #(
+      .Cfg(Cfg),
+      .prior_req_t(prior_req_t),
+      .prior_rsp_t(prior_rsp_t)
+  ) u_prior (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .prior_req_i(s_axis_prior_req_i),
+      .prior_rsp_o(s_axis_prior_rsp_o),
+      .job_i(job),
+      .job_start_i(job_start),
+      .job_active_i(job_active),
+      .job_code_i(job_code),
+      .job_stop_i(job_stop),
+      .err_valid_o(prior_err_valid),
+      .err_o(prior_err),
+      .count_o(prior_count),
+      .head_valid_o(prior_head_valid),
+      .head_o(prior_head),
+      .pop_i(prior_pop)
   );
 
   // ---------------------------------------------------------------------------
@@ -444,13 +480,8 @@ module kur_top
   logic rob_wr_valid;
   rob_wr_t rob_wr;
 
-  // Slot-store writes of the a priori LLRs; held off until the dispatcher
-  // hands them over
   logic prior_wr_valid;
   prior_wr_t prior_wr;
-
-  assign prior_wr_valid = 1'b0;
-  assign prior_wr = '0;
 
   logic dispatch_idle;
 
@@ -467,6 +498,11 @@ module kur_top
       .start_valid_o(tse_start_valid),
       .start_ready_i(tse_start_ready),
       .start_o(tse_start),
+      .prior_head_valid_i(prior_head_valid),
+      .prior_head_i(prior_head),
+      .prior_pop_o(prior_pop),
+      .prior_wr_valid_o(prior_wr_valid),
+      .prior_wr_o(prior_wr),
       .eng_res_valid_i(tse_res_valid),
       .eng_res_ready_o(tse_res_ready),
       .eng_res_i(tse_res),

@@ -7,7 +7,7 @@ module kur_top_gate_tb;
   localparam int unsigned ResetCycles = 8;
   localparam int unsigned SettleCycles = 2;
   localparam int unsigned IdleCycles = 64;
-  localparam int unsigned Controls = 10;
+  localparam int unsigned Controls = 11;
 
   logic clk;
   logic rst_n;
@@ -17,6 +17,8 @@ module kur_top_gate_tb;
   axi_rsp_t axi_rsp;
   ingress_req_t ingress_req;
   ingress_rsp_t ingress_rsp;
+  prior_req_t prior_req;
+  prior_rsp_t prior_rsp;
   egress_req_t egress_req;
   egress_rsp_t egress_rsp;
   logic irq;
@@ -34,6 +36,8 @@ module kur_top_gate_tb;
       .m_axi_rsp_i(axi_rsp),
       .s_axis_req_i(ingress_req),
       .s_axis_rsp_o(ingress_rsp),
+      .s_axis_prior_req_i(prior_req),
+      .s_axis_prior_rsp_o(prior_rsp),
       .m_axis_req_o(egress_req),
       .m_axis_rsp_i(egress_rsp),
       .irq_o(irq)
@@ -58,11 +62,13 @@ module kur_top_gate_tb;
       axi_req.ar_valid,
       axi_req.r_ready,
       ingress_rsp.tready,
+      prior_rsp.tready,
       egress_req.tvalid,
       irq
     };
-    // Readies may take either value, valids and the interrupt must be low
-    expected = {1'bx, 1'bx, 1'b0, 1'b0, 1'bx, 1'b0, 1'bx, 1'bx, 1'b0, 1'b0};
+    // Readies may take either value, valids and the interrupt must be low.
+    // The a priori ready is low as well, in reset and with no job active.
+    expected = {1'bx, 1'bx, 1'b0, 1'b0, 1'bx, 1'b0, 1'bx, 1'bx, 1'b0, 1'b0, 1'b0};
     checks++;
     for (int bit_index = 0; bit_index < Controls; bit_index++) begin
       logic unknown;
@@ -98,6 +104,8 @@ module kur_top_gate_tb;
     axi_rsp.r_valid = 1'b0;
     ingress_req = 'x;
     ingress_req.tvalid = 1'b0;
+    prior_req = 'x;
+    prior_req.tvalid = 1'b0;
     egress_rsp.tready = 1'b1;
 
     // Let the asynchronous reset reach every register first

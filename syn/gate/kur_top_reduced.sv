@@ -13,6 +13,8 @@ module kur_top_reduced
     input axi_rsp_t m_axi_rsp_i,
     input ingress_req_t s_axis_req_i,
     output ingress_rsp_t s_axis_rsp_o,
+    input prior_req_t s_axis_prior_req_i,
+    output prior_rsp_t s_axis_prior_rsp_o,
     output egress_req_t m_axis_req_o,
     input egress_rsp_t m_axis_rsp_i,
     output logic irq_o
@@ -46,6 +48,8 @@ module kur_top_reduced
       .m_axi_rsp_i(m_axi_rsp_i),
       .s_axis_req_i(s_axis_req_i),
       .s_axis_rsp_o(s_axis_rsp_o),
+      .s_axis_prior_req_i(s_axis_prior_req_i),
+      .s_axis_prior_rsp_o(s_axis_prior_rsp_o),
       .m_axis_req_o(m_axis_req_o),
       .m_axis_rsp_i(m_axis_rsp_i),
       .irq_o(irq_o)
