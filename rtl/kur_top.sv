@@ -205,6 +205,7 @@ module kur_top
   logic prior_head_valid;
   prior_head_t prior_head;
   logic prior_pop;
+  logic prior_idle;
 
   kur_stream #(
       .Cfg(Cfg),
@@ -261,7 +262,8 @@ module kur_top
       .count_o(prior_count),
       .head_valid_o(prior_head_valid),
       .head_o(prior_head),
-      .pop_i(prior_pop)
+      .pop_i(prior_pop),
+      .idle_o(prior_idle)
   );
 
   // ---------------------------------------------------------------------------
@@ -558,7 +560,8 @@ module kur_top
       .release_ctx_o(so_release_ctx)
   );
 
-  assign detect_idle = dispatch_idle && (&tse_idle);
+  // Close a job only with no a priori beat on its way into the FIFO
+  assign detect_idle = dispatch_idle && prior_idle && (&tse_idle);
 
   // Context references end in soft output (uplink) or egress (downlink)
   assign release_valid = (job.dir == DirUplink) ? so_release_valid : dl_release_valid;

@@ -345,6 +345,7 @@ crossing preprocess_idle -wire near -launch 2400 -capture 450 \
 crossing detect_idle -wire {far reduce} -launch 1200 -capture 1200 \
   -from {kur_tse idle_o} \
   -from {kur_dispatch idle_o} \
+  -from {kur_prior idle_o} \
   -to {kur_job detect_idle_i}
 crossing node_count -wire near -launch large_register -capture 2100 \
   -from {kur_dispatch {nodes_valid_o nodes_used_o*}} \
