@@ -96,8 +96,13 @@ module kur_prior
   state_e state_next;
   logic second_q;
   logic [VecIdxW-1:0] taken_q;
-  logic [VecIdxW-1:0] left_q;
+  logic [VecIdxW-1:0] taken_plus_one;
+  logic [VecIdxW-1:0] penultimate_q;
+  logic last_vector_q;
+  logic vector_done;
   logic [FillW-1:0] reserved_q;
+  logic [FillW-1:0] reserved_up;
+  logic [FillW-1:0] reserved_down;
   logic [StreamTagW-1:0] distance;
   logic later;
   logic marker;
@@ -119,7 +124,8 @@ module kur_prior
   assign stop_open = !prior_q || (taken_q < job_stop_i);
   assign full = (reserved_q == FullFill);
   assign vector_end = !two_beats_q || second_q;
-  assign job_last = vector_end && (left_q == '0);
+  assign job_last = vector_end && last_vector_q;
+  assign taken_plus_one = taken_q + 1'b1;
 
   // A marker that this job leaves in place is refused in the cycle it shows,
   // so the ready depends on the beat's start bit and tag
@@ -130,6 +136,7 @@ module kur_prior
   assign frame_beat = accept && prior_q &&
                       ((state_q == StateFrame) || (prior_req_i.tuser.start && (distance == '0)));
   assign prior_rsp_o.tready = ready && !leave;
+  assign vector_done = frame_beat && vector_end;
 
   // Seek, take or stop
   always_comb begin
@@ -189,23 +196,26 @@ module kur_prior
       state_q <= StateIdle;
       second_q <= 1'b0;
       taken_q <= '0;
-      left_q <= '0;
+      penultimate_q <= '0;
+      last_vector_q <= 1'b0;
       err_raised_q <= 1'b0;
     end else if (job_start_i) begin
       // A job ended before it started takes nothing from the port
       state_q <= ((job_code_i != CodeOk) && (job_stop_i == '0)) ? StateIdle : StateSeek;
       second_q <= 1'b0;
       taken_q <= '0;
-      left_q <= job_i.vectors - 1'b1;
+      penultimate_q <= job_i.vectors - VecIdxW'(2);
+      last_vector_q <= (job_i.vectors == VecIdxW'(1));
       err_raised_q <= 1'b0;
     end else begin
       state_q <= job_active_i ? state_next : StateIdle;
       if (frame_beat) begin
         second_q <= two_beats_q && !second_q;
-        if (vector_end) begin
-          taken_q <= taken_q + 1'b1;
-          left_q  <= left_q - 1'b1;
-        end
+      end
+      // Compare with the job's count ahead of the beat, so the beat only selects
+      if (vector_done) begin
+        taken_q <= taken_plus_one;
+        last_vector_q <= (taken_q == penultimate_q);
       end
       if (err_fire) begin
         err_raised_q <= 1'b1;
@@ -214,15 +224,18 @@ module kur_prior
   end
 
   // Vectors taken and not yet popped, the one being taken excluded
+  assign reserved_up   = reserved_q + 1'b1;
+  assign reserved_down = reserved_q - 1'b1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reserved_q <= '0;
     end else if (job_start_i) begin
       reserved_q <= '0;
-    end else if (frame_beat && vector_end && !pop_i) begin
-      reserved_q <= reserved_q + 1'b1;
-    end else if (pop_i && !(frame_beat && vector_end)) begin
-      reserved_q <= reserved_q - 1'b1;
+    end else if (vector_done && !pop_i) begin
+      reserved_q <= reserved_up;
+    end else if (pop_i && !vector_done) begin
+      reserved_q <= reserved_down;
     end
   end
 
@@ -271,9 +284,10 @@ module kur_prior
     end
   end
 
-  // Beat data needs no reset: it is used only with its valid
+  // Capture every presented beat, so that the wide enable waits for no
+  // framing decision. The data is used only in the cycle after a frame beat.
   always_ff @(posedge clk_i) begin
-    if (frame_beat) begin
+    if (prior_req_i.tvalid) begin
       beat_data_q <= prior_req_i.tdata;
     end
   end
@@ -517,6 +531,9 @@ module kur_prior
 
   assert property (count_o <= taken_q && (job_start_i || !prior_q || taken_q <= job_i.vectors))
   else $error("kur_prior: more vectors than taken or than the job holds");
+
+  assert property (state_q == StateFrame |-> last_vector_q == (taken_q == job_i.vectors - 1'b1))
+  else $error("kur_prior: last vector flag out of step with the count");
 
   // One a priori error per job at most
   assert property (err_fire |-> !err_raised_q)
