@@ -8,9 +8,9 @@ PD_ROOT := $(abspath .)
 
 # Units laid out, and units synthesized alone for the timing figures
 PNR_UNITS ?= kur_regs kur_job kur_dma kur_context kur_soft_output kur_stream \
-	kur_dispatch kur_trisolve kur_gram_chol kur_mac_array kur_tse
+	kur_dispatch kur_trisolve kur_gram_chol kur_mac_array kur_tse kur_prior
 SYNTH_UNITS ?= kur_regs kur_job kur_dma kur_stream kur_context kur_soft_output \
-	kur_trisolve kur_dispatch kur_gram_chol kur_mac_array kur_tse
+	kur_trisolve kur_dispatch kur_gram_chol kur_mac_array kur_tse kur_prior
 GATE_UNITS ?= kur_dma
 
 ROUTER_EXE ?= $(shell command -v laypnr)
