@@ -113,7 +113,7 @@ model-selftest:
 
 # Whole block at the slow corner, every unit built once with its ports
 SYNTH_KEEP := kur_regs kur_job kur_dma kur_stream kur_context kur_gram_chol \
-	kur_mac_array kur_trisolve kur_dispatch kur_tse kur_soft_output
+	kur_mac_array kur_trisolve kur_dispatch kur_tse kur_soft_output kur_prior
 synth:
 	$(call synth_run,$(TOP),$(TOP_LIST),$(BUILD)/synth,$(SYNTH_KEEP),)
 
