@@ -317,6 +317,12 @@ Ports
    * - ``start_valid_o[E]``, ``start_ready_i[E]``, ``start_o``
      - out, in, out
      - hand-off grant per engine and the shared hand-off payload
+   * - ``prior_head_valid_i``, ``prior_head_i``, ``prior_pop_o``
+     - in, in, out
+     - head of the a priori FIFO, popped at each hand-off of an a priori job
+   * - ``prior_wr_valid_o``, ``prior_wr_o``
+     - out
+     - slot-store write at each hand-off of an a priori job
    * - ``eng_res_valid_i[E]``, ``eng_res_ready_o[E]``, ``eng_res_i[E]``
      - in, out, in
      - result records from each engine
@@ -347,7 +353,12 @@ Ports
      - Use
    * - ``job_i``
      - in
-     - ``mods``, ``layers`` and ``llr_clip`` of the job
+     - ``mods``, ``layers``, ``llr_clip``, ``prior`` and ``posterior`` of the
+       job
+   * - ``prior_wr_valid_i``, ``prior_wr_i``
+     - in
+     - slot-store write from the dispatcher; it must come at least one cycle
+       before the first beat of the record of that slot
    * - ``bcast_valid_i``, ``bcast_i``
      - in
      - context broadcast, one beat per level
@@ -378,8 +389,17 @@ caps, node counts and egress bytes from the rules above. It runs seven jobs
 (2 to 64 bytes per vector, credit limits from 0 to 65535, saturated caps,
 extreme scales, rounding ties, records with no leaf, one job reset in
 mid-traffic and run again from the first cycle after reset, and one job at
-full rate). You run it with ``dv/unit/dispatch/run.sh``. The full-rate job
-must pass 1,000 one-beat vectors within 1,100 cycles.
+full rate) and five a priori jobs (extrinsic and posterior output, a reset in
+mid-traffic, a low clip with extreme scales, one at full rate, and a plain
+job after them), in which it checks each hand-off's ``la`` and ``a_max``,
+every pop and every slot-store write. You run it with
+``dv/unit/dispatch/run.sh``. The full-rate job must pass 1,000 one-beat
+vectors within 1,100 cycles.
+
+The soft-output unit also has a bench of its own in ``dv/unit/soft_output``
+(``run.sh``), which drives result records and slot-store writes in both
+output modes and checks every reorder write against the rules of `Soft
+output`_.
 
 The formal harness ``dv/formal/kur_dispatch_fv.sv`` checks the dispatcher at
 a reorder depth of 4 with 2 engines and a queue of 2. Budgets are limited to
