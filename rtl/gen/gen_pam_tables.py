@@ -35,6 +35,10 @@ def flipped(size, nearest, side_up, bit):
     raise ValueError("no flipped level")
 
 
+def rank(size, nearest, side_up, index):
+    return sequence(size, nearest, side_up).index(index)
+
+
 def table_text():
     lines = []
     lines.append("// Per-PAM enumeration tables")
@@ -87,6 +91,27 @@ def table_text():
                         values.append(0)
                 side_rows.append("'{" + ", ".join(f"4'd{v}" for v in values) + "}")
             near_rows.append("      '{" + ", ".join(side_rows) + "}")
+        pam_rows.append("    '{\n" + ",\n".join(near_rows) + "\n    }")
+    lines.append(",\n".join(pam_rows))
+    lines.append("  };")
+    lines.append("")
+    # Rank table
+    lines.append("  // Rank of a level index by PAM, nearest index and side (1 = up)")
+    lines.append("  localparam logic [3:0] PamRank[NumPams][MaxPam][2][MaxPam] = '{")
+    pam_rows = []
+    for size in PAM_SIZES:
+        near_rows = []
+        for nearest in range(MAX_PAM):
+            side_rows = []
+            for side_up in (False, True):
+                values = []
+                for index in range(MAX_PAM):
+                    if nearest < size and index < size:
+                        values.append(rank(size, nearest, side_up, index))
+                    else:
+                        values.append(0)
+                side_rows.append("'{" + ", ".join(f"4'd{v}" for v in values) + "}")
+            near_rows.append("      '{\n        " + ",\n        ".join(side_rows) + "\n      }")
         pam_rows.append("    '{\n" + ",\n".join(near_rows) + "\n    }")
     lines.append(",\n".join(pam_rows))
     lines.append("  };")
