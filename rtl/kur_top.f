@@ -36,8 +36,10 @@ rtl/kur_result_arb.sv
 rtl/kur_dispatch.sv
 rtl/kur_tse_ctx.sv
 rtl/kur_tse_slice.sv
+rtl/kur_tse_prior.sv
 rtl/kur_tse_cost.sv
 rtl/kur_tse_corner.sv
+rtl/kur_tse_nearest.sv
 rtl/kur_tse_leaf.sv
 rtl/kur_tse_step.sv
 rtl/kur_tse_cancel.sv

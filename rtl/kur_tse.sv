@@ -14,7 +14,8 @@ module kur_tse
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
     // verilator lint_off UNUSEDSIGNAL
-    // The engine reads only the layer count and the tuple size of the job
+    // The engine reads only the layer count, the tuple size and the a priori
+    // flags of the job
     input job_t job_i,
     // verilator lint_on UNUSEDSIGNAL
     input logic abort_i,
@@ -35,6 +36,8 @@ module kur_tse
 
   logic [LayerCountW-1:0] layers;
   logic [TupleCountW-1:0] tuple_size;
+  logic prior;
+  logic widen;
   pair_count_t [NumContexts-1:0] ctx_pairs_q;
 
   // Step launch
@@ -46,34 +49,47 @@ module kur_tse
   logic [LayerW-1:0] turn_low;
   symbol_t turn_symbol;
   logic [MaxLayers-1:0] turn_level_valid;
-  metric_t [MaxLayers-1:0] turn_next_metric;
+  metric_t [MaxLayers-1:0] turn_next_dist;
+  metric_t [MaxLayers-1:0] turn_next_full;
   symbol_t [MaxLayers-1:0] turn_next_symbol;
   pam_idx_t [MaxLayers-1:0] turn_next_row;
   metric_t turn_radius;
   step_t s1;
   z_cplx_t [MaxLayers-1:0] start_z;
+  logic [MaxBits-1:0][LlrW-1:0] start_la;
+  logic [PathSlots-1:0][DiffW-1:0] path_clip;
+  logic [PathSlots-1:0][PenaltyW-1:0] path_widen;
 
   // Context copy
   r_cplx_t [MaxLayers-1:0] s1_row;
   level_const_t sib_const;
   level_const_t low_const;
   logic [NumContexts-1:0][DiffW-1:0] ctx_clip;
+  logic [NumContexts-1:0][PriorWeightW-1:0] ctx_prior_w;
   mod_e [NumContexts-1:0][MaxLayers-1:0] ctx_mods;
+  llr_pair_t [NumContexts-1:0][MaxLayers-1:0] ctx_llr_pairs;
 
   // Stage 3 and 4 hand-over
   path_t s3_path;
   logic [LayerW-1:0] s3_level;
   logic [CtxW-1:0] s3_ctx;
+  logic s3_leaf;
   ptrs_t s3_sib_ptrs;
+  dim_penalty_t [MaxPam-1:0] s3_sib_penalty_i;
+  dim_penalty_t [MaxPam-1:0] s3_sib_penalty_q;
+  cost_t [MaxPam-1:0] s3_low_cost_i;
+  cost_t [MaxPam-1:0] s3_low_cost_q;
+  dim_penalty_t [MaxPam-1:0] s3_low_penalty_i;
+  dim_penalty_t [MaxPam-1:0] s3_low_penalty_q;
+  order_t s3_low_order;
+  mod_e s3_low_mod;
   step_t s4;
   cost_t [MaxPam-1:0] s4_sib_cost_i;
   cost_t [MaxPam-1:0] s4_sib_cost_q;
-  cost_t [MaxPam-1:0] s4_low_cost_i;
-  cost_t [MaxPam-1:0] s4_low_cost_q;
   order_t s4_low_order;
-  mod_e s4_low_mod;
-  pam_idx_t s4_near_pos_i;
-  pam_idx_t s4_near_pos_q;
+  cost_t s4_near_cost_i;
+  cost_t s4_near_cost_q;
+  logic [SymPenaltyW-1:0] s4_near_penalty;
   symbol_t [MaxLayers-1:0] s4_symbols;
 
   // Record of the ending path
@@ -95,6 +111,7 @@ module kur_tse
 
   // Register the job constants to keep the port off the step's paths. They
   // hold for the whole job, which must be set a cycle before its first hand-off.
+  // The clip distance is widened only for extrinsic output.
   // The bit pairs of a vector are counted per context slot from the same port,
   // so that the count is ready with the layers. A slot's modulations settle three
   // cycles after its broadcast beat, a cycle ahead of the earliest hand-off.
@@ -102,10 +119,14 @@ module kur_tse
     if (!rst_ni) begin
       layers <= '0;
       tuple_size <= '0;
+      prior <= 1'b0;
+      widen <= 1'b0;
       ctx_pairs_q <= '0;
     end else begin
       layers <= job_i.layers;
       tuple_size <= job_i.tuple;
+      prior <= job_i.prior;
+      widen <= job_i.prior && !job_i.posterior;
       for (int c = 0; c < NumContexts; c++) begin
         ctx_pairs_q[c] <= vector_pairs(ctx_mods[c], job_i.layers);
       end
@@ -115,6 +136,7 @@ module kur_tse
   kur_tse_ctx u_ctx (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
+      .layers_i(job_i.layers),
       .bcast_valid_i(bcast_valid_i),
       .bcast_i(bcast_i),
       .row_valid_i(turn_visit || turn_start),
@@ -128,7 +150,9 @@ module kur_tse
       .low_level_i(s1.low),
       .low_o(low_const),
       .clip_o(ctx_clip),
-      .mods_o(ctx_mods)
+      .prior_w_o(ctx_prior_w),
+      .mods_o(ctx_mods),
+      .llr_pairs_o(ctx_llr_pairs)
   );
 
   kur_tse_step #(
@@ -137,14 +161,21 @@ module kur_tse
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .layers_i(layers),
+      .widen_i(widen),
       .abort_i(abort_i),
       .ctx_pairs_i(ctx_pairs_q),
+      .ctx_clip_i(ctx_clip),
+      .ctx_prior_w_i(ctx_prior_w),
       .start_valid_i(start_valid_i),
       .start_ready_o(start_ready_o),
       .start_i(start_i),
       .start_z_o(start_z),
+      .start_la_o(start_la),
+      .path_clip_o(path_clip),
+      .path_widen_o(path_widen),
       .turn_level_valid_i(turn_level_valid),
-      .turn_next_metric_i(turn_next_metric),
+      .turn_next_dist_i(turn_next_dist),
+      .turn_next_full_i(turn_next_full),
       .turn_next_symbol_i(turn_next_symbol),
       .turn_next_row_i(turn_next_row),
       .turn_radius_i(turn_radius),
@@ -169,7 +200,10 @@ module kur_tse
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .layers_i(layers),
+      .prior_i(prior),
       .mods_i(ctx_mods),
+      .prior_w_i(ctx_prior_w),
+      .llr_pairs_i(ctx_llr_pairs),
       .turn_i(turn),
       .turn_start_i(turn_start),
       .turn_visit_i(turn_visit),
@@ -177,6 +211,7 @@ module kur_tse
       .turn_ctx_i(turn_ctx),
       .turn_symbol_i(turn_symbol),
       .z_i(start_z),
+      .la_i(start_la),
       .s1_i(s1),
       .row_i(s1_row),
       .sib_const_i(sib_const),
@@ -184,16 +219,23 @@ module kur_tse
       .s3_path_o(s3_path),
       .s3_level_o(s3_level),
       .s3_ctx_o(s3_ctx),
+      .s3_leaf_o(s3_leaf),
+      .sib_ptrs_o(s3_sib_ptrs),
+      .sib_penalty_i_o(s3_sib_penalty_i),
+      .sib_penalty_q_o(s3_sib_penalty_q),
+      .low_cost_i_o(s3_low_cost_i),
+      .low_cost_q_o(s3_low_cost_q),
+      .low_penalty_i_o(s3_low_penalty_i),
+      .low_penalty_q_o(s3_low_penalty_q),
+      .s3_low_order_o(s3_low_order),
+      .s3_low_mod_o(s3_low_mod),
       .s4_o(s4),
       .sib_cost_i_o(s4_sib_cost_i),
       .sib_cost_q_o(s4_sib_cost_q),
-      .low_cost_i_o(s4_low_cost_i),
-      .low_cost_q_o(s4_low_cost_q),
       .low_order_o(s4_low_order),
-      .low_mod_o(s4_low_mod),
-      .near_pos_i_o(s4_near_pos_i),
-      .near_pos_q_o(s4_near_pos_q),
-      .sib_ptrs_o(s3_sib_ptrs),
+      .near_cost_i_o(s4_near_cost_i),
+      .near_cost_q_o(s4_near_cost_q),
+      .near_penalty_o(s4_near_penalty),
       .symbols_o(s4_symbols),
       .idle_o(cancel_idle)
   );
@@ -204,32 +246,40 @@ module kur_tse
       .layers_i(layers),
       .tuple_size_i(tuple_size),
       .mods_i(ctx_mods),
-      .clip_i(ctx_clip),
+      .path_clip_i(path_clip),
+      .path_widen_i(path_widen),
       .turn_i(turn),
       .turn_start_i(turn_start),
       .turn_visit_i(turn_visit),
       .turn_level_i(turn_level),
       .turn_level_valid_o(turn_level_valid),
-      .turn_next_metric_o(turn_next_metric),
+      .turn_next_dist_o(turn_next_dist),
+      .turn_next_full_o(turn_next_full),
       .turn_next_symbol_o(turn_next_symbol),
       .turn_next_row_o(turn_next_row),
       .turn_radius_o(turn_radius),
       .s1_path_i(s1.path),
-      .s1_ctx_i(s1.ctx),
       .s1_total_i(pair_bits(s1.pairs)),
       .s3_path_i(s3_path),
       .s3_level_i(s3_level),
       .s3_ctx_i(s3_ctx),
+      .s3_leaf_i(s3_leaf),
+      .sib_ptrs_i(s3_sib_ptrs),
+      .sib_penalty_i_i(s3_sib_penalty_i),
+      .sib_penalty_q_i(s3_sib_penalty_q),
+      .low_cost_i_i(s3_low_cost_i),
+      .low_cost_q_i(s3_low_cost_q),
+      .low_penalty_i_i(s3_low_penalty_i),
+      .low_penalty_q_i(s3_low_penalty_q),
+      .s3_low_order_i(s3_low_order),
+      .s3_low_mod_i(s3_low_mod),
       .s4_i(s4),
       .sib_cost_i_i(s4_sib_cost_i),
       .sib_cost_q_i(s4_sib_cost_q),
-      .low_cost_i_i(s4_low_cost_i),
-      .low_cost_q_i(s4_low_cost_q),
       .low_order_i(s4_low_order),
-      .low_mod_i(s4_low_mod),
-      .near_pos_i_i(s4_near_pos_i),
-      .near_pos_q_i(s4_near_pos_q),
-      .sib_ptrs_i(s3_sib_ptrs),
+      .near_cost_i_i(s4_near_cost_i),
+      .near_cost_q_i(s4_near_cost_q),
+      .near_penalty_i(s4_near_penalty),
       .symbols_i(s4_symbols),
       .record_path_i(record_path),
       .record_hyp_valid_o(record_hyp_valid),
@@ -297,6 +347,24 @@ module kur_tse
         start_i.ctx,
         BcastSettle
     );
+
+  // A path ends without a leaf only after an abort, because every cap covers
+  // the first descent, which never skips
+  logic abort_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_seen_q <= 1'b0;
+    end else if (abort_i) begin
+      abort_seen_q <= 1'b1;
+    end else if (idle_o) begin
+      abort_seen_q <= 1'b0;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   record_valid && !record_hyp_valid |-> abort_seen_q || abort_i)
+  else $error("kur_tse: path %0d ended without a leaf and without an abort", record_path);
 `endif
 
 endmodule

@@ -7,9 +7,12 @@ module kur_tse_cancel
     input logic clk_i,
     input logic rst_ni,
     input logic [LayerCountW-1:0] layers_i,
+    input logic prior_i,
     input mod_e [NumContexts-1:0][MaxLayers-1:0] mods_i,
+    input logic [NumContexts-1:0][PriorWeightW-1:0] prior_w_i,
+    input llr_pair_t [NumContexts-1:0][MaxLayers-1:0] llr_pairs_i,
 
-    // Step launch, and the received vector of a starting path
+    // Step launch, and the received vector and a priori LLRs of a starting path
     input path_t turn_i,
     input logic turn_start_i,
     input logic turn_visit_i,
@@ -17,6 +20,7 @@ module kur_tse_cancel
     input logic [CtxW-1:0] turn_ctx_i,
     input symbol_t turn_symbol_i,
     input z_cplx_t [MaxLayers-1:0] z_i,
+    input logic [MaxBits-1:0][LlrW-1:0] la_i,
     input step_t s1_i,
 
     // Context reads, one cycle after their addresses
@@ -27,22 +31,31 @@ module kur_tse_cancel
     input level_const_t sib_const_i,
     input level_const_t low_const_i,
 
-    // Stage 3 step, for the state read a stage early
+    // Stage 3 step, for the state read a stage early, and the lower level's
+    // costs and penalties for the leaf search
     output path_t s3_path_o,
     output logic [LayerW-1:0] s3_level_o,
     output logic [CtxW-1:0] s3_ctx_o,
+    output logic s3_leaf_o,
     output ptrs_t sib_ptrs_o,
+    output dim_penalty_t [MaxPam-1:0] sib_penalty_i_o,
+    output dim_penalty_t [MaxPam-1:0] sib_penalty_q_o,
+    output cost_t [MaxPam-1:0] low_cost_i_o,
+    output cost_t [MaxPam-1:0] low_cost_q_o,
+    output dim_penalty_t [MaxPam-1:0] low_penalty_i_o,
+    output dim_penalty_t [MaxPam-1:0] low_penalty_q_o,
+    output order_t s3_low_order_o,
+    output mod_e s3_low_mod_o,
 
-    // Stage 4 step
+    // Stage 4 step, with the costs and the penalty of the lower level's
+    // nearest symbol
     output step_t s4_o,
     output cost_t [MaxPam-1:0] sib_cost_i_o,
     output cost_t [MaxPam-1:0] sib_cost_q_o,
-    output cost_t [MaxPam-1:0] low_cost_i_o,
-    output cost_t [MaxPam-1:0] low_cost_q_o,
     output order_t low_order_o,
-    output mod_e low_mod_o,
-    output pam_idx_t near_pos_i_o,
-    output pam_idx_t near_pos_q_o,
+    output cost_t near_cost_i_o,
+    output cost_t near_cost_q_o,
+    output logic [SymPenaltyW-1:0] near_penalty_o,
     output symbol_t [MaxLayers-1:0] symbols_o,
 
     output logic idle_o
@@ -84,10 +97,7 @@ module kur_tse_cancel
 
   order_t s3_low_order_q;
   order_t s4_low_order_q;
-  pam_idx_t s4_near_pos_i_q;
-  pam_idx_t s4_near_pos_q_q;
   mod_e s3_low_mod_q;
-  mod_e s4_low_mod_q;
 
   always_ff @(posedge clk_i) begin
     if (turn_start_i) begin
@@ -146,21 +156,44 @@ module kur_tse_cancel
   // Keep the value the lower level starts with, for its later siblings. It is
   // written from its stage 2 register to keep the fan-out off the sum.
   always_ff @(posedge clk_i) begin
-    if (s2_q.valid) begin
+    if (s2_q.valid && !s2_q.skip) begin
       level_a_q[s2_q.path][s2_q.low] <= s2_low_q;
     end
   end
 
-  // Visited symbols and staircases
+  // Visited symbols and staircases. A skipped child only advances its level.
   always_ff @(posedge clk_i) begin
     if (s1_i.valid && s1_i.start) begin
       ptrs_q[s1_i.path][s1_i.low] <= '0;
+    end else if (s1_i.valid && s1_i.skip) begin
+      ptrs_q[s1_i.path][s1_i.level][s1_i.row] <= ptrs_rd[s1_i.path][s1_i.level][s1_i.row] + 1'b1;
     end else if (s1_i.valid) begin
       symbol_q[s1_i.path][s1_i.level] <= s1_i.symbol;
       ptrs_q[s1_i.path][s1_i.level][s1_i.row] <= ptrs_rd[s1_i.path][s1_i.level][s1_i.row] + 1'b1;
       ptrs_q[s1_i.path][s1_i.low] <= '0;
     end
   end
+
+  // A priori LLRs and penalties, stages 1 to 3
+  dim_penalty_t [MaxPam-1:0] low_penalty_i;
+  dim_penalty_t [MaxPam-1:0] low_penalty_q;
+
+  kur_tse_prior u_prior (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .prior_i(prior_i),
+      .mods_i(mods_i),
+      .prior_w_i(prior_w_i),
+      .llr_pairs_i(llr_pairs_i),
+      .turn_i(turn_i),
+      .turn_start_i(turn_start_i),
+      .la_i(la_i),
+      .s1_i(s1_i),
+      .sib_penalty_i_o(sib_penalty_i_o),
+      .sib_penalty_q_o(sib_penalty_q_o),
+      .low_penalty_i_o(low_penalty_i),
+      .low_penalty_q_o(low_penalty_q)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -248,20 +281,23 @@ module kur_tse_cancel
     end
   end
 
+  // Keep the sibling's cost tables for the corners, and of the lower level
+  // only what its nearest symbol costs. The leaf search takes the whole
+  // tables in this stage.
   cost_t [MaxPam-1:0] s4_sib_cost_i_q;
   cost_t [MaxPam-1:0] s4_sib_cost_q_q;
-  cost_t [MaxPam-1:0] s4_low_cost_i_q;
-  cost_t [MaxPam-1:0] s4_low_cost_q_q;
+  cost_t s4_near_cost_i_q;
+  cost_t s4_near_cost_q_q;
+  logic [SymPenaltyW-1:0] s4_near_penalty_q;
 
   always_ff @(posedge clk_i) begin
     s4_sib_cost_i_q <= sib_cost_i;
     s4_sib_cost_q_q <= sib_cost_q;
-    s4_low_cost_i_q <= low_cost_i;
-    s4_low_cost_q_q <= low_cost_q;
     s4_low_order_q <= s3_low_order_q;
-    s4_near_pos_i_q <= cost_pos(s3_low_mod_q, s3_low_order_q.i.nearest);
-    s4_near_pos_q_q <= cost_pos(s3_low_mod_q, s3_low_order_q.q.nearest);
-    s4_low_mod_q <= s3_low_mod_q;
+    s4_near_cost_i_q <= low_cost_i[cost_pos(s3_low_mod_q, s3_low_order_q.i.nearest)];
+    s4_near_cost_q_q <= low_cost_q[cost_pos(s3_low_mod_q, s3_low_order_q.q.nearest)];
+    s4_near_penalty_q <= SymPenaltyW'(low_penalty_i[s3_low_order_q.i.nearest])
+        + SymPenaltyW'(low_penalty_q[s3_low_order_q.q.nearest]);
   end
 
   // Read the sibling's staircase a stage early, to keep the path and level
@@ -269,17 +305,22 @@ module kur_tse_cancel
   assign s3_path_o = s3_q.path;
   assign s3_level_o = s3_q.level;
   assign s3_ctx_o = s3_q.ctx;
+  assign s3_leaf_o = s3_q.valid && s3_q.leaf && !s3_q.skip;
   assign sib_ptrs_o = ptrs_rd[s3_q.path][s3_q.level];
+  assign low_cost_i_o = low_cost_i;
+  assign low_cost_q_o = low_cost_q;
+  assign low_penalty_i_o = low_penalty_i;
+  assign low_penalty_q_o = low_penalty_q;
+  assign s3_low_order_o = s3_low_order_q;
+  assign s3_low_mod_o = s3_low_mod_q;
 
   assign s4_o = s4_q;
   assign sib_cost_i_o = s4_sib_cost_i_q;
   assign sib_cost_q_o = s4_sib_cost_q_q;
-  assign low_cost_i_o = s4_low_cost_i_q;
-  assign low_cost_q_o = s4_low_cost_q_q;
   assign low_order_o = s4_low_order_q;
-  assign low_mod_o = s4_low_mod_q;
-  assign near_pos_i_o = s4_near_pos_i_q;
-  assign near_pos_q_o = s4_near_pos_q_q;
+  assign near_cost_i_o = s4_near_cost_i_q;
+  assign near_cost_q_o = s4_near_cost_q_q;
+  assign near_penalty_o = s4_near_penalty_q;
 
   for (genvar l = 0; l < MaxLayers; l++) begin : gen_symbols
     assign symbols_o[l] = symbol_rd[s4_q.path][l];

@@ -11,15 +11,18 @@ module kur_tse_corner
     input slice_t slice_i_i,
     input slice_t slice_q_i,
     input ptr_t [MaxPam-1:0] pointers_i,
+    input dim_penalty_t [MaxPam-1:0] penalty_i_i,
+    input dim_penalty_t [MaxPam-1:0] penalty_q_i,
 
     // Stage 4: cost tables by level index and the parent metric
     input cost_t [MaxPam-1:0] cost_i_i,
     input cost_t [MaxPam-1:0] cost_q_i,
     input metric_t parent_i,
 
-    // Stage 5: the next child
+    // Stage 5: the next child, its distance-only and its full metric
     output logic found_o,
     output metric_t metric_o,
+    output metric_t full_o,
     output pam_idx_t row_o,
     output pam_idx_t index_i_o,
     output pam_idx_t index_q_o
@@ -28,10 +31,14 @@ module kur_tse_corner
   localparam int unsigned Groups = 4;
   localparam int unsigned GroupRowW = $clog2(MaxPam / Groups);
   localparam int unsigned SumW = CostW + 1;
+  localparam int unsigned FullW = CostW + 2;
 
+  // A candidate carries its full sum for the metric, but only its distance
+  // sum takes part in the comparisons
   typedef struct packed {
     logic valid;
     logic [SumW-1:0] sum;
+    logic [FullW-1:0] full;
     pam_idx_t row;
     pam_idx_t index_i;
     pam_idx_t index_q;
@@ -41,6 +48,7 @@ module kur_tse_corner
   typedef struct packed {
     logic valid;
     logic [SumW-1:0] sum;
+    logic [FullW-1:0] full;
     logic [GroupRowW-1:0] row;
     pam_idx_t index_i;
     pam_idx_t index_q;
@@ -53,6 +61,7 @@ module kur_tse_corner
     pam_idx_t index_q;
     pam_idx_t pos_i;
     pam_idx_t pos_q;
+    logic [SymPenaltyW-1:0] penalty;
   } corner_t;
 
   corner_t [MaxPam-1:0] corners;
@@ -90,11 +99,12 @@ module kur_tse_corner
       if (r > 0) begin
         corner = corner && (pointers_i[r-1] > pointers_i[r]);
       end
-      corners[r].valid = corner;
+      corners[r].valid   = corner;
       corners[r].index_i = index_i;
       corners[r].index_q = index_q;
-      corners[r].pos_i = cost_pos(mod_i, index_i);
-      corners[r].pos_q = cost_pos(mod_i, index_q);
+      corners[r].pos_i   = cost_pos(mod_i, index_i);
+      corners[r].pos_q   = cost_pos(mod_i, index_q);
+      corners[r].penalty = SymPenaltyW'(penalty_i_i[index_i]) + SymPenaltyW'(penalty_q_i[index_q]);
     end
   end
 
@@ -107,6 +117,8 @@ module kur_tse_corner
     for (int r = 0; r < MaxPam; r++) begin
       rows[r].valid = corners_q[r].valid;
       rows[r].sum = SumW'(cost_i_i[corners_q[r].pos_i]) + SumW'(cost_q_i[corners_q[r].pos_q]);
+      rows[r].full = FullW'(cost_i_i[corners_q[r].pos_i]) + FullW'(cost_q_i[corners_q[r].pos_q])
+          + FullW'(corners_q[r].penalty);
       rows[r].row = PamIdxW'(r);
       rows[r].index_i = corners_q[r].index_i;
       rows[r].index_q = corners_q[r].index_q;
@@ -125,6 +137,7 @@ module kur_tse_corner
       group_best[g] = '{
           valid: winner.valid,
           sum: winner.sum,
+          full: winner.full,
           row: winner.row[GroupRowW-1:0],
           index_i: winner.index_i,
           index_q: winner.index_q
@@ -143,6 +156,7 @@ module kur_tse_corner
       group_rows[g] = '{
           valid: group_best_q[g].valid,
           sum: group_best_q[g].sum,
+          full: group_best_q[g].full,
           row: {(PamIdxW - GroupRowW)'(g), group_best_q[g].row},
           index_i: group_best_q[g].index_i,
           index_q: group_best_q[g].index_q
@@ -154,6 +168,7 @@ module kur_tse_corner
   assign best = pick(pick(group_rows[0], group_rows[1]), pick(group_rows[2], group_rows[3]));
   assign found_o = best.valid;
   assign metric_o = parent_q + TseMetricW'(best.sum);
+  assign full_o = parent_q + TseMetricW'(best.full);
   assign row_o = best.row;
   assign index_i_o = best.index_i;
   assign index_q_o = best.index_q;

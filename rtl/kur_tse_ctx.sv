@@ -6,6 +6,7 @@ module kur_tse_ctx
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic [LayerCountW-1:0] layers_i,
 
     input logic       bcast_valid_i,
     input ctx_bcast_t bcast_i,
@@ -25,9 +26,11 @@ module kur_tse_ctx
     input logic [LayerW-1:0] low_level_i,
     output level_const_t low_o,
 
-    // Per-context scalars
+    // Per-context scalars, and the first a priori byte pair of every level
     output logic [NumContexts-1:0][DiffW-1:0] clip_o,
-    output mod_e [NumContexts-1:0][MaxLayers-1:0] mods_o
+    output logic [NumContexts-1:0][PriorWeightW-1:0] prior_w_o,
+    output mod_e [NumContexts-1:0][MaxLayers-1:0] mods_o,
+    output llr_pair_t [NumContexts-1:0][MaxLayers-1:0] llr_pairs_o
 );
 
   localparam int unsigned Contexts = NumContexts;
@@ -37,7 +40,7 @@ module kur_tse_ctx
   // Stage one: capture the beat and form the products
   logic beat_valid_q;
   // verilator lint_off UNUSEDSIGNAL
-  // The inverse diagonal, w, layer, scales and beta of a beat are for other units
+  // The inverse diagonal, w, scales and beta of a beat are for other units
   ctx_bcast_t beat_q;
   // verilator lint_on UNUSEDSIGNAL
   logic signed [RW-1:0] slice_clamped;
@@ -55,11 +58,16 @@ module kur_tse_ctx
   logic [QuadW-1:0] write_quad_q;
   logic [QuadW-1:0] write_weight_q;
   logic [DiffW-1:0] write_clip_q;
+  logic [PriorWeightW-1:0] write_prior_w_q;
+  logic [LayerW-1:0] write_layer_q;
   logic [OffsetW-1:0] offset;
 
   // Storage: rows of R in a RAM, level constants in flops per context slot
   level_const_t [Contexts-1:0][MaxLayers-1:0] consts;
   logic [Contexts-1:0][DiffW-1:0] clips;
+  logic [Contexts-1:0][PriorWeightW-1:0] prior_ws;
+  logic [Contexts-1:0][MaxLayers-1:0][LayerW-1:0] layers;
+  llr_pair_t [Contexts-1:0][MaxLayers-1:0] llr_pairs_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -100,6 +108,8 @@ module kur_tse_ctx
       write_level_q <= beat_q.level;
       write_row_q <= beat_q.r;
       write_clip_q <= DiffW'(beat_q.clip_dist);
+      write_prior_w_q <= beat_q.prior_w;
+      write_layer_q <= beat_q.layer;
       write_mod_q <= beat_q.mod;
       write_diag_q <= beat_q.r[beat_q.level].re;
       write_slice_q <= slice_clamped;
@@ -134,7 +144,9 @@ module kur_tse_ctx
   // Context slots need no reset: a path reads a slot only after its broadcast
   for (genvar c = 0; c < Contexts; c++) begin : gen_slot
     level_const_t consts_q[MaxLayers];
+    logic [LayerW-1:0] layer_q[MaxLayers];
     logic [DiffW-1:0] clip_q;
+    logic [PriorWeightW-1:0] prior_w_q;
 
     always_ff @(posedge clk_i) begin
       if (write_valid_q && (write_ctx_q == CtxW'(c))) begin
@@ -145,15 +157,38 @@ module kur_tse_ctx
             quad: write_quad_q,
             offset: offset
         };
+        layer_q[write_level_q] <= write_layer_q;
         clip_q <= write_clip_q;
+        prior_w_q <= write_prior_w_q;
       end
     end
 
     for (genvar l = 0; l < MaxLayers; l++) begin : gen_level
       assign consts[c][l] = consts_q[l];
       assign mods_o[c][l] = consts_q[l].mod;
+      assign layers[c][l] = layer_q[l];
     end
     assign clips[c] = clip_q;
+    assign prior_ws[c] = prior_w_q;
+  end
+
+  // Find where each level's bits start in the a priori LLRs, which come in
+  // original layer order: after the bits of every level of a lower layer.
+  // Like the bit count of a vector, this follows the job's layer count and
+  // settles a cycle after the slot's last write, ahead of the first hand-off.
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < Contexts; c++) begin
+      for (int l = 0; l < MaxLayers; l++) begin
+        llr_pair_t pairs;
+        pairs = '0;
+        for (int m = 0; m < MaxLayers; m++) begin
+          if ((m < int'(layers_i)) && (layers[c][m] < layers[c][l])) begin
+            pairs = pairs + LlrPairW'(pam_bits(consts[c][m].mod));
+          end
+        end
+        llr_pairs_q[c][l] <= pairs;
+      end
+    end
   end
 
   // Read ports
@@ -163,5 +198,7 @@ module kur_tse_ctx
   end
 
   assign clip_o = clips;
+  assign prior_w_o = prior_ws;
+  assign llr_pairs_o = llr_pairs_q;
 
 endmodule

@@ -28,6 +28,19 @@ package kur_tse_pkg;
   typedef logic [PtrW-1:0] ptr_t;
   typedef logic [PairCountW-1:0] pair_count_t;
 
+  // A priori penalties of one bit, of one dimension of a symbol (up to four
+  // bits) and of a symbol, in the metric format
+  localparam int unsigned DimPenaltyW = PenaltyW + 2;
+  localparam int unsigned SymPenaltyW = PenaltyW + 3;
+  typedef logic [PenaltyW-1:0] penalty_t;
+  typedef logic [DimPenaltyW-1:0] dim_penalty_t;
+  localparam int unsigned PriorProductW = LlrMagW + PriorWeightW;
+
+  // Place of a level's first a priori byte, counted in byte pairs, because
+  // every symbol carries an even number of bits
+  localparam int unsigned LlrPairW = $clog2(MaxBits / 2);
+  typedef logic [LlrPairW-1:0] llr_pair_t;
+
   // Paths interleaved on the six-stage step pipeline. Path state is read
   // through views of PathSlots entries, one for every value of the index.
   localparam int unsigned Paths = 6;
@@ -75,6 +88,7 @@ package kur_tse_pkg;
   typedef struct packed {
     logic valid;
     logic start;
+    logic skip;
     path_t path;
     logic [CtxW-1:0] ctx;
     logic [LayerW-1:0] level;
@@ -86,11 +100,28 @@ package kur_tse_pkg;
     pam_idx_t row;
   } step_t;
 
+  // A priori LLRs of one dimension of a level by Gray code position (0 = least
+  // significant), and their penalties with the bit value that disagrees
+  typedef logic [3:0][LlrW-1:0] dim_llrs_t;
+
+  typedef struct packed {
+    penalty_t [3:0] penalty;
+    logic [3:0] against;
+  } dim_prior_t;
+
+  // Leaf cost of one index, ordered by cost and then by rank
+  typedef struct packed {
+    cost_t cost;
+    pam_idx_t rank;
+    pam_idx_t index;
+  } leaf_key_t;
+
   // Result record as it waits in the FIFO, bits already packed
   typedef struct packed {
     logic [SlotW-1:0] slot;
     logic [CtxW-1:0] ctx;
     logic [BudgetW-1:0] nodes;
+    logic empty;
     logic [BeatCountW-1:0] beats;
     logic [MaxBits-1:0] hyp;
     logic [MaxBits-1:0] has_counter;
@@ -102,6 +133,24 @@ package kur_tse_pkg;
     record_head_t head;
     record_half_t [1:0] diff;
   } record_t;
+
+  // Magnitude of an a priori LLR, -128 read as -127
+  function automatic logic [LlrMagW-1:0] llr_magnitude(logic [LlrW-1:0] llr);
+    if (!llr[LlrW-1]) begin
+      return llr[LlrMagW-1:0];
+    end
+    return (llr[LlrMagW-1:0] == '0) ? '1 : -llr[LlrMagW-1:0];
+  endfunction
+
+  // Penalty of an LLR magnitude a: min(rnd(a * w, 8), 2^24 - 1), rounding half up
+  function automatic penalty_t prior_penalty(logic [LlrMagW-1:0] magnitude,
+                                             logic [PriorWeightW-1:0] weight);
+    logic [PriorProductW-1:0] product;
+    logic [PriorProductW-1:0] rounded;
+    product = PriorProductW'(magnitude) * PriorProductW'(weight);
+    rounded = (product + PriorProductW'(128)) >> 8;
+    return (rounded > PriorProductW'({PenaltyW{1'b1}})) ? '1 : rounded[PenaltyW-1:0];
+  endfunction
 
   function automatic int unsigned pam_size(mod_e mod);
     unique case (mod)

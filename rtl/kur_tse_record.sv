@@ -52,6 +52,7 @@ module kur_tse_record
     fifo_in.head.slot = slot_i;
     fifo_in.head.ctx = ctx_i;
     fifo_in.head.nodes = nodes_i;
+    fifo_in.head.empty = !hyp_valid_i;
     for (int j = 0; j < MaxBits; j++) begin
       if (j < int'(total)) begin
         if (hyp_valid_i) begin
@@ -107,6 +108,7 @@ module kur_tse_record
     res_o.slot = fifo_out.head.slot;
     res_o.ctx = fifo_out.head.ctx;
     res_o.nodes = fifo_out.head.nodes;
+    res_o.empty = fifo_out.head.empty;
     res_o.first = (beat_q == '0);
     res_o.last = (beat_q == fifo_out.head.beats - 1'b1);
     for (int e = 0; e < ResultBitsPerBeat; e++) begin
@@ -143,6 +145,13 @@ module kur_tse_record
       fifo_in
   ))
   else $error("kur_tse: result record withdrawn before the FIFO took it");
+
+  // A record without a leaf carries no hypothesis, a counter on every bit and
+  // no difference
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   res_valid_o && res_o.empty |->
+                   (res_o.hyp == '0) && (res_o.diff == '0) && res_o.has_counter[0])
+  else $error("kur_tse: empty record carries a hypothesis");
 
   // The three result FIFOs move together
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -12,17 +12,26 @@ module kur_tse_step
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
     input logic [LayerCountW-1:0] layers_i,
+    input logic widen_i,
     input logic abort_i,
     input pair_count_t [NumContexts-1:0] ctx_pairs_i,
+    input logic [NumContexts-1:0][DiffW-1:0] ctx_clip_i,
+    input logic [NumContexts-1:0][PriorWeightW-1:0] ctx_prior_w_i,
 
     input logic start_valid_i,
     output logic start_ready_o,
     input start_t start_i,
     output z_cplx_t [MaxLayers-1:0] start_z_o,
+    output logic [MaxBits-1:0][LlrW-1:0] start_la_o,
+
+    // Clip distance C' = C + Wa and widening Wa of every path
+    output logic [PathSlots-1:0][DiffW-1:0] path_clip_o,
+    output logic [PathSlots-1:0][PenaltyW-1:0] path_widen_o,
 
     // Level state of the path whose turn it is
     input logic [MaxLayers-1:0] turn_level_valid_i,
-    input metric_t [MaxLayers-1:0] turn_next_metric_i,
+    input metric_t [MaxLayers-1:0] turn_next_dist_i,
+    input metric_t [MaxLayers-1:0] turn_next_full_i,
     input symbol_t [MaxLayers-1:0] turn_next_symbol_i,
     input pam_idx_t [MaxLayers-1:0] turn_next_row_i,
     input metric_t turn_radius_i,
@@ -57,6 +66,8 @@ module kur_tse_step
   logic [BudgetW-1:0] cap_q[Paths];
   logic [SlotW-1:0] slot_q[Paths];
   logic [CtxW-1:0] ctx_q[Paths];
+  logic [DiffW-1:0] clip_q[Paths];
+  penalty_t widen_q[Paths];
 
   path_t turn_q;
   step_t s1_q;
@@ -71,19 +82,23 @@ module kur_tse_step
 
   for (genvar p = 0; p < PathSlots; p++) begin : gen_read
     if (p < Paths) begin : gen_path
-      assign busy_rd[p]  = busy_q[p];
+      assign busy_rd[p] = busy_q[p];
       assign abort_rd[p] = abort_q[p];
       assign nodes_rd[p] = nodes_q[p];
-      assign cap_rd[p]   = cap_q[p];
-      assign slot_rd[p]  = slot_q[p];
-      assign ctx_rd[p]   = ctx_q[p];
+      assign cap_rd[p] = cap_q[p];
+      assign slot_rd[p] = slot_q[p];
+      assign ctx_rd[p] = ctx_q[p];
+      assign path_clip_o[p] = clip_q[p];
+      assign path_widen_o[p] = widen_q[p];
     end else begin : gen_unused
-      assign busy_rd[p]  = 1'b0;
+      assign busy_rd[p] = 1'b0;
       assign abort_rd[p] = 1'b0;
       assign nodes_rd[p] = '0;
-      assign cap_rd[p]   = '0;
-      assign slot_rd[p]  = '0;
-      assign ctx_rd[p]   = '0;
+      assign cap_rd[p] = '0;
+      assign slot_rd[p] = '0;
+      assign ctx_rd[p] = '0;
+      assign path_clip_o[p] = '0;
+      assign path_widen_o[p] = '0;
     end
   end
 
@@ -93,6 +108,8 @@ module kur_tse_step
   logic s0_held;
   logic s0_found;
   logic [LayerW-1:0] s0_level;
+  logic [MaxLayers-1:0] s0_inside;
+  logic s0_skip;
   logic s0_free;
   logic s0_start;
   logic s0_visit;
@@ -124,18 +141,24 @@ module kur_tse_step
     end
   end
 
-  // Pick the deepest level whose next child lies inside the radius
+  // Pick the deepest level whose next child's distance lies inside the
+  // radius. Its full metric is compared on every level alongside, so that
+  // the skip is only a select behind the level.
   always_comb begin
-    s0_found = 1'b0;
-    s0_level = '0;
+    s0_found  = 1'b0;
+    s0_level  = '0;
+    s0_inside = '0;
     for (int l = MaxLayers - 1; l >= 1; l--) begin
+      s0_inside[l] = (turn_next_full_i[l] < turn_radius_i);
       if ((l < int'(layers_i)) && turn_level_valid_i[l]
-          && (turn_next_metric_i[l] < turn_radius_i)) begin
+          && (turn_next_dist_i[l] < turn_radius_i)) begin
         s0_found = 1'b1;
         s0_level = LayerW'(l);
       end
     end
   end
+
+  assign s0_skip = !s0_inside[s0_level];
 
   assign s0_busy = busy_rd[turn_q];
   assign s0_ending = s0_busy && (abort_rd[turn_q] || abort_i || !s0_found
@@ -184,6 +207,15 @@ module kur_tse_step
 
   assign start_ready_o = start_ready_q;
   assign start_z_o = start_q.z;
+  assign start_la_o = start_q.la;
+
+  // Widen the clip distance of a vector by the penalty of its largest a
+  // priori LLR when the job returns extrinsic LLRs
+  penalty_t start_widen;
+  logic [DiffW-1:0] start_clip;
+
+  assign start_widen = widen_i ? prior_penalty(start_q.a_max, ctx_prior_w_i[start_q.ctx]) : '0;
+  assign start_clip  = ctx_clip_i[start_q.ctx] + DiffW'(start_widen);
 
   // A record the FIFO refused stays offered from the ended path's state until
   // it is taken, because the turn moves on every cycle. The path is not
@@ -217,6 +249,8 @@ module kur_tse_step
         cap_q[p]   <= '0;
         slot_q[p]  <= '0;
         ctx_q[p]   <= '0;
+        clip_q[p]  <= '0;
+        widen_q[p] <= '0;
       end
     end else begin
       if (abort_i) begin
@@ -236,6 +270,8 @@ module kur_tse_step
         cap_q[turn_q]   <= start_q.cap;
         slot_q[turn_q]  <= start_q.slot;
         ctx_q[turn_q]   <= start_q.ctx;
+        clip_q[turn_q]  <= start_clip;
+        widen_q[turn_q] <= start_widen;
       end
     end
   end
@@ -251,13 +287,14 @@ module kur_tse_step
     end else begin
       s1_q.valid <= s0_visit || s0_start;
       s1_q.start <= s0_start;
+      s1_q.skip <= s0_visit && s0_skip;
       s1_q.path <= turn_q;
       s1_q.ctx <= s0_ctx;
       s1_q.level <= s0_level;
       s1_q.low <= s0_low;
       s1_q.leaf <= s0_start ? (layers_i == LayerCountW'(1)) : (s0_level == LayerW'(1));
       s1_q.pairs <= s0_pairs;
-      s1_q.metric <= s0_start ? '0 : turn_next_metric_i[s0_level];
+      s1_q.metric <= s0_start ? '0 : turn_next_full_i[s0_level];
       s1_q.symbol <= turn_next_symbol_i[s0_level];
       s1_q.row <= turn_next_row_i[s0_level];
     end
@@ -292,6 +329,35 @@ module kur_tse_step
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_ready_o |-> !start_pending_q)
   else $error("kur_tse: ready announced over a waiting start");
+
+  // Every staged start is taken exactly once: never before it is staged,
+  // and before the next one is staged
+  int unsigned starts_staged;
+  int unsigned starts_taken;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      starts_staged <= 0;
+      starts_taken  <= 0;
+    end else begin
+      if (start_valid_i) begin
+        starts_staged <= starts_staged + 1;
+      end
+      if (s0_start) begin
+        starts_taken <= starts_taken + 1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s0_start |-> (starts_taken < starts_staged))
+  else $error("kur_tse: start taken twice or before it was staged");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   start_valid_i |-> (starts_taken == starts_staged))
+  else $error("kur_tse: start staged over one not yet taken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_o |-> (starts_taken == starts_staged))
+  else $error("kur_tse: idle with a staged start");
 
   // The announced path takes the start unless it ends with its record refused
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -12,7 +12,8 @@ module kur_tse_update
     input logic [LayerCountW-1:0] layers_i,
     input logic [TupleCountW-1:0] tuple_size_i,
     input mod_e [NumContexts-1:0][MaxLayers-1:0] mods_i,
-    input logic [NumContexts-1:0][DiffW-1:0] clip_i,
+    input logic [PathSlots-1:0][DiffW-1:0] path_clip_i,
+    input logic [PathSlots-1:0][PenaltyW-1:0] path_widen_i,
 
     // Step launch, and the level state of the path whose turn it is
     input path_t turn_i,
@@ -20,35 +21,42 @@ module kur_tse_update
     input logic turn_visit_i,
     input logic [LayerW-1:0] turn_level_i,
     output logic [MaxLayers-1:0] turn_level_valid_o,
-    output metric_t [MaxLayers-1:0] turn_next_metric_o,
+    output metric_t [MaxLayers-1:0] turn_next_dist_o,
+    output metric_t [MaxLayers-1:0] turn_next_full_o,
     output symbol_t [MaxLayers-1:0] turn_next_symbol_o,
     output pam_idx_t [MaxLayers-1:0] turn_next_row_o,
     output metric_t turn_radius_o,
 
     // Stage 1 step, for the counter maxima
     input path_t s1_path_i,
-    input logic [CtxW-1:0] s1_ctx_i,
     input logic [BitW:0] s1_total_i,
 
-    // Stage 3 step, for the state read a stage early
+    // Stage 3 step, for the state read a stage early, with the sibling's
+    // penalties and the lower level's costs and penalties
     input path_t s3_path_i,
     input logic [LayerW-1:0] s3_level_i,
     input logic [CtxW-1:0] s3_ctx_i,
+    input logic s3_leaf_i,
+    input ptrs_t sib_ptrs_i,
+    input dim_penalty_t [MaxPam-1:0] sib_penalty_i_i,
+    input dim_penalty_t [MaxPam-1:0] sib_penalty_q_i,
+    input cost_t [MaxPam-1:0] low_cost_i_i,
+    input cost_t [MaxPam-1:0] low_cost_q_i,
+    input dim_penalty_t [MaxPam-1:0] low_penalty_i_i,
+    input dim_penalty_t [MaxPam-1:0] low_penalty_q_i,
+    input order_t s3_low_order_i,
+    input mod_e s3_low_mod_i,
 
-    // Stage 4 step with its cost tables
+    // Stage 4 step with the sibling's cost tables and the lower level's
+    // nearest symbol
     input step_t s4_i,
     input cost_t [MaxPam-1:0] sib_cost_i_i,
     input cost_t [MaxPam-1:0] sib_cost_q_i,
-    input cost_t [MaxPam-1:0] low_cost_i_i,
-    input cost_t [MaxPam-1:0] low_cost_q_i,
     input order_t low_order_i,
-    input mod_e low_mod_i,
-    input pam_idx_t near_pos_i_i,
-    input pam_idx_t near_pos_q_i,
+    input cost_t near_cost_i_i,
+    input cost_t near_cost_q_i,
+    input logic [SymPenaltyW-1:0] near_penalty_i,
     input symbol_t [MaxLayers-1:0] symbols_i,
-
-    // Sibling's staircase, read in stage 3
-    input ptrs_t sib_ptrs_i,
 
     // Search result of the path whose record is offered
     input  path_t  record_path_i,
@@ -78,7 +86,8 @@ module kur_tse_update
   logic [TupleCountW-1:0] tuple_count_q[Paths];
 
   logic [MaxLayers-1:0] level_valid_q[Paths];
-  metric_t next_metric_q[Paths][MaxLayers];
+  metric_t next_dist_q[Paths][MaxLayers];
+  metric_t next_full_q[Paths][MaxLayers];
   symbol_t next_symbol_q[Paths][MaxLayers];
   pam_idx_t next_row_q[Paths][MaxLayers];
   order_t order_q[Paths][MaxLayers];
@@ -93,7 +102,8 @@ module kur_tse_update
   metric_t tuple_rd[PathSlots][MaxTuple];
   logic [TupleCountW-1:0] tuple_count_rd[PathSlots];
   logic [MaxLayers-1:0] level_valid_rd[PathSlots];
-  metric_t next_metric_rd[PathSlots][MaxLayers];
+  metric_t next_dist_rd[PathSlots][MaxLayers];
+  metric_t next_full_rd[PathSlots][MaxLayers];
   symbol_t next_symbol_rd[PathSlots][MaxLayers];
   pam_idx_t next_row_rd[PathSlots][MaxLayers];
   order_t order_rd[PathSlots][MaxLayers];
@@ -109,7 +119,8 @@ module kur_tse_update
       assign tuple_rd[p] = tuple_q[p];
       assign tuple_count_rd[p] = tuple_count_q[p];
       assign level_valid_rd[p] = level_valid_q[p];
-      assign next_metric_rd[p] = next_metric_q[p];
+      assign next_dist_rd[p] = next_dist_q[p];
+      assign next_full_rd[p] = next_full_q[p];
       assign next_symbol_rd[p] = next_symbol_q[p];
       assign next_row_rd[p] = next_row_q[p];
       assign order_rd[p] = order_q[p];
@@ -123,7 +134,8 @@ module kur_tse_update
       assign tuple_rd[p] = '{default: '0};
       assign tuple_count_rd[p] = '0;
       assign level_valid_rd[p] = '0;
-      assign next_metric_rd[p] = '{default: '0};
+      assign next_dist_rd[p] = '{default: '0};
+      assign next_full_rd[p] = '{default: '0};
       assign next_symbol_rd[p] = '{default: '0};
       assign next_row_rd[p] = '{default: '0};
       assign order_rd[p] = '{default: '0};
@@ -144,10 +156,12 @@ module kur_tse_update
   metric_t s5_count_radius_q;
 
   logic [DiffW-1:0] step_clip;
+  penalty_t step_widen;
   mod_e [MaxLayers-1:0] step_mods;
 
-  assign step_clip = clip_i[s4_i.ctx];
-  assign step_mods = mods_i[s4_i.ctx];
+  assign step_clip  = path_clip_i[s4_i.path];
+  assign step_widen = path_widen_i[s4_i.path];
+  assign step_mods  = mods_i[s4_i.ctx];
 
   // Counter differences, one array per level
   for (genvar l = 0; l < MaxLayers; l++) begin : gen_diff
@@ -183,7 +197,7 @@ module kur_tse_update
   logic [DiffW-1:0] s1_clip;
 
   always_comb begin
-    s1_clip = clip_i[s1_ctx_i];
+    s1_clip = path_clip_i[s1_path_i];
     for (int g = 0; g < MaxLayers; g++) begin
       s1_dmax_part[g] = '0;
       for (int e = 0; e < 8; e++) begin
@@ -227,11 +241,12 @@ module kur_tse_update
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: corners, first child and leaf candidates
+  // Stages 3 and 4: corners, leaf search, first child and leaf candidates
   // ---------------------------------------------------------------------------
 
   logic sib_found;
-  metric_t sib_metric;
+  metric_t sib_dist;
+  metric_t sib_full;
   pam_idx_t sib_row;
   pam_idx_t sib_index_i;
   pam_idx_t sib_index_q;
@@ -242,7 +257,7 @@ module kur_tse_update
   mod_e s3_sib_mod;
   order_t s3_sib_order;
 
-  assign s3_sib_mod = mods_i[s3_ctx_i][s3_level_i];
+  assign s3_sib_mod   = mods_i[s3_ctx_i][s3_level_i];
   assign s3_sib_order = order_rd[s3_path_i][s3_level_i];
 
   kur_tse_corner u_corner (
@@ -251,14 +266,52 @@ module kur_tse_update
       .slice_i_i(s3_sib_order.i),
       .slice_q_i(s3_sib_order.q),
       .pointers_i(sib_ptrs_i),
+      .penalty_i_i(sib_penalty_i_i),
+      .penalty_q_i(sib_penalty_q_i),
       .cost_i_i(sib_cost_i_i),
       .cost_q_i(sib_cost_q_i),
       .parent_i(parent_rd[s4_i.path][s4_i.level]),
       .found_o(sib_found),
-      .metric_o(sib_metric),
+      .metric_o(sib_dist),
+      .full_o(sib_full),
       .row_o(sib_row),
       .index_i_o(sib_index_i),
       .index_q_o(sib_index_q)
+  );
+
+  // Search every index of each leaf dimension, from the cost tables of
+  // stage 3
+  pam_idx_t leaf_index_i;
+  pam_idx_t leaf_index_q;
+  cost_t leaf_cost_i;
+  cost_t leaf_cost_q;
+  cost_t [3:0] flip_cost_i;
+  cost_t [3:0] flip_cost_q;
+
+  kur_tse_nearest u_nearest_i (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(s3_leaf_i),
+      .mod_i(s3_low_mod_i),
+      .slice_i(s3_low_order_i.i),
+      .cost_i(low_cost_i_i),
+      .penalty_i(low_penalty_i_i),
+      .index_o(leaf_index_i),
+      .cost_o(leaf_cost_i),
+      .flip_cost_o(flip_cost_i)
+  );
+
+  kur_tse_nearest u_nearest_q (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(s3_leaf_i),
+      .mod_i(s3_low_mod_i),
+      .slice_i(s3_low_order_i.q),
+      .cost_i(low_cost_q_i),
+      .penalty_i(low_penalty_q_i),
+      .index_o(leaf_index_q),
+      .cost_o(leaf_cost_q),
+      .flip_cost_o(flip_cost_q)
   );
 
   // Read the tuple of the step's path once, for stages 4 and 5. Nothing
@@ -275,7 +328,16 @@ module kur_tse_update
   assign s4_tuple = tuple_rd[s4_i.path];
   assign s4_tuple_count = tuple_count_rd[s4_i.path];
 
-  // Nearest child of the lower level, and for the leaf level every counter leaf
+  // First child of the lower level: the nearest symbol by distance, with its
+  // penalty for the full metric
+  metric_t s4_low_dist;
+  metric_t s4_low_full;
+
+  assign s4_low_dist = s4_i.metric + TseMetricW'(near_cost_i_i) + TseMetricW'(near_cost_q_i);
+  assign s4_low_full = s4_i.metric + TseMetricW'(near_cost_i_i) + TseMetricW'(near_cost_q_i)
+      + TseMetricW'(near_penalty_i);
+
+  // Nearest leaf and every counter leaf, by leaf cost
   metric_t s4_near_metric;
   metric_t s4_leaf_metric[8];
   metric_t s4_leaf_rise[8];
@@ -293,32 +355,21 @@ module kur_tse_update
   endfunction
 
   always_comb begin
-    cost_t near_i;
-    cost_t near_q;
     int unsigned bits;
     metric_t hyp_metric;
-    near_i = low_cost_i_i[near_pos_i_i];
-    near_q = low_cost_q_i[near_pos_q_i];
-    s4_near_metric = s4_i.metric + TseMetricW'(near_i) + TseMetricW'(near_q);
-    bits = pam_bits(low_mod_i);
+    s4_near_metric = s4_i.metric + TseMetricW'(leaf_cost_i) + TseMetricW'(leaf_cost_q);
+    bits = pam_bits(step_mods[0]);
     for (int b = 0; b < 8; b++) begin
       s4_leaf_metric[b] = MetricInf;
       s4_leaf_rise[b]   = MetricInf;
     end
     for (int b = 0; b < 4; b++) begin
-      pam_idx_t flip_i;
-      pam_idx_t flip_q;
-      flip_i = kur_pam_tables_pkg::PamFlip[low_mod_i][low_order_i.i.nearest][low_order_i.i.up][b];
-      flip_q = kur_pam_tables_pkg::PamFlip[low_mod_i][low_order_i.q.nearest][low_order_i.q.up][b];
       if (b < bits) begin
-        s4_leaf_metric[b] = s4_i.metric + TseMetricW'(low_cost_i_i[cost_pos(low_mod_i, flip_i)]) +
-            TseMetricW'(near_q);
-        s4_leaf_metric[bits+b] = s4_i.metric + TseMetricW'(near_i)
-            + TseMetricW'(low_cost_q_i[cost_pos(low_mod_i, flip_q)]);
-        s4_leaf_rise[b] = TseMetricW'(low_cost_i_i[cost_pos(low_mod_i, flip_i)]) -
-            TseMetricW'(near_i);
-        s4_leaf_rise[bits+b] = TseMetricW'(low_cost_q_i[cost_pos(low_mod_i, flip_q)]) -
-            TseMetricW'(near_q);
+        s4_leaf_metric[b] = s4_i.metric + TseMetricW'(flip_cost_i[b]) + TseMetricW'(leaf_cost_q);
+        s4_leaf_metric[bits+b] = s4_i.metric + TseMetricW'(leaf_cost_i)
+            + TseMetricW'(flip_cost_q[b]);
+        s4_leaf_rise[b] = TseMetricW'(flip_cost_i[b]) - TseMetricW'(leaf_cost_i);
+        s4_leaf_rise[bits+b] = TseMetricW'(flip_cost_q[b]) - TseMetricW'(leaf_cost_q);
       end
     end
     hyp_metric = hyp_metric_rd[s4_i.path];
@@ -336,6 +387,24 @@ module kur_tse_update
     for (int t = 0; t < MaxTuple; t++) begin
       s4_above[t] = (t < int'(s4_tuple_count)) && (s4_tuple[t] > s4_near_metric);
     end
+  end
+
+  // Widen the tuple radius ahead of the insertion. The largest entry after
+  // the insertion is the old largest, the one below it, or the new leaf.
+  metric_t s4_last_wide;
+  metric_t s4_below_wide;
+  logic s4_above_last;
+  logic s4_above_below;
+
+  always_comb begin
+    pam_idx_t last;
+    pam_idx_t below;
+    last = PamIdxW'(tuple_size_i - 1'b1);
+    below = PamIdxW'(tuple_size_i - 2'd2);
+    s4_last_wide = s4_tuple[last] + TseMetricW'(step_widen);
+    s4_below_wide = s4_tuple[below] + TseMetricW'(step_widen);
+    s4_above_last = s4_above[last];
+    s4_above_below = (tuple_size_i != TupleCountW'(1)) && s4_above[below];
   end
 
   // Pack the bits of the visited symbols of levels 1 and up behind the leaf bits
@@ -365,6 +434,9 @@ module kur_tse_update
   end
 
   metric_t s5_near_metric_q;
+  metric_t s5_low_dist_q;
+  metric_t s5_low_full_q;
+  symbol_t s5_leaf_symbol_q;
   logic s5_new_hyp_q;
   logic [DiffW-1:0] s5_delta_q;
   logic [DiffW-1:0] s5_near_diff_q;
@@ -372,6 +444,11 @@ module kur_tse_update
   logic [MaxTuple-1:0] s5_above_q;
   metric_t s5_clip_near_q;
   metric_t s5_clip_hyp_q;
+  metric_t s5_near_wide_q;
+  metric_t s5_last_wide_q;
+  metric_t s5_below_wide_q;
+  logic s5_above_last_q;
+  logic s5_above_below_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -383,6 +460,9 @@ module kur_tse_update
 
   always_ff @(posedge clk_i) begin
     s5_near_metric_q <= s4_near_metric;
+    s5_low_dist_q <= s4_low_dist;
+    s5_low_full_q <= s4_low_full;
+    s5_leaf_symbol_q <= '{index_i: leaf_index_i, index_q: leaf_index_q};
     s5_new_hyp_q <= s4_new_hyp;
     s5_delta_q <= s4_delta;
     s5_near_diff_q <= s4_near_diff;
@@ -391,6 +471,11 @@ module kur_tse_update
     s5_low_order_q <= low_order_i;
     s5_clip_near_q <= s4_near_metric + TseMetricW'(step_clip);
     s5_clip_hyp_q <= hyp_metric_rd[s4_i.path] + TseMetricW'(step_clip);
+    s5_near_wide_q <= s4_near_metric + TseMetricW'(step_widen);
+    s5_last_wide_q <= s4_last_wide;
+    s5_below_wide_q <= s4_below_wide;
+    s5_above_last_q <= s4_above_last;
+    s5_above_below_q <= s4_above_below;
     s5_count_radius_q <= s4_count_radius_q;
     s5_upper_bits_q <= s4_upper_bits;
     s5_hyp_valid_q <= s4_hyp_valid;
@@ -406,8 +491,11 @@ module kur_tse_update
   bits_t s5_hyp;
   bits_t s5_has;
   mod_e  s5_leaf_mod;
+  logic  s5_visit;
 
-  assign s5_leaf = s5_q.valid && s5_q.leaf;
+  // A skipped child changes nothing but its own level
+  assign s5_visit = s5_q.valid && !s5_q.skip;
+  assign s5_leaf = s5_visit && s5_q.leaf;
 
   assign s5_leaf_mod = mods_i[s5_q.ctx][0];
 
@@ -420,7 +508,7 @@ module kur_tse_update
     logic [7:0] leaf_symbol;
     s5_total = pair_bits(s5_q.pairs);
     s5_leaf_bits = 4'(2 * pam_bits(s5_leaf_mod));
-    leaf_symbol = symbol_bits(s5_leaf_mod, s5_low_order_q.i.nearest, s5_low_order_q.q.nearest);
+    leaf_symbol = symbol_bits(s5_leaf_mod, s5_leaf_symbol_q.index_i, s5_leaf_symbol_q.index_q);
     s5_bits = s5_upper_bits_q;
     for (int e = 0; e < 8; e++) begin
       if (e < int'(s5_leaf_bits)) begin
@@ -434,7 +522,7 @@ module kur_tse_update
       .leaf_bits_i(s5_leaf_bits),
       .new_hyp_i(s5_new_hyp_q),
       .bits_i(s5_bits),
-      .clip_i(clip_i[s5_q.ctx]),
+      .clip_i(path_clip_i[s5_q.path]),
       .delta_i(s5_delta_q),
       .nearest_diff_i(s5_near_diff_q),
       .leaf_diff_i(s5_leaf_diff_q),
@@ -451,20 +539,33 @@ module kur_tse_update
   metric_t s5_tuple[MaxTuple];
   logic [TupleCountW-1:0] s5_tuple_count;
   logic s5_full;
+  logic s5_inserted;
 
   always_comb begin
-    logic inserted;
-    s5_full  = (s5_tuple_count_q == tuple_size_i);
-    inserted = !s5_full || s5_above_q[PamIdxW'(tuple_size_i-1'b1)];
+    s5_full = (s5_tuple_count_q == tuple_size_i);
+    s5_inserted = !s5_full || s5_above_q[PamIdxW'(tuple_size_i-1'b1)];
     for (int t = 0; t < MaxTuple; t++) begin
       s5_tuple[t] = s5_tuple_q[t];
-      if (inserted && s5_above_q[t]) begin
+      if (s5_inserted && s5_above_q[t]) begin
         s5_tuple[t] = (t == 0 || !s5_above_q[t-1]) ? s5_near_metric_q : s5_tuple_q[t-1];
-      end else if (inserted && (t == int'(s5_tuple_count_q))) begin
+      end else if (s5_inserted && (t == int'(s5_tuple_count_q))) begin
         s5_tuple[t] = (t == 0 || !s5_above_q[t-1]) ? s5_near_metric_q : s5_tuple_q[t-1];
       end
     end
     s5_tuple_count = s5_full ? s5_tuple_count_q : s5_tuple_count_q + 1'b1;
+  end
+
+  // Largest tuple entry plus the widening, selected as the insertion does
+  metric_t s5_last_wide;
+
+  always_comb begin
+    logic moved;
+    moved = s5_above_last_q || (s5_tuple_count_q == tuple_size_i - 1'b1);
+    if (s5_leaf && s5_inserted && moved) begin
+      s5_last_wide = s5_above_below_q ? s5_below_wide_q : s5_near_wide_q;
+    end else begin
+      s5_last_wide = s5_last_wide_q;
+    end
   end
 
   // New radius
@@ -481,13 +582,12 @@ module kur_tse_update
       hyp_valid = 1'b1;
       clip_radius = s5_new_hyp_q ? s5_clip_near_q : s5_clip_hyp_q;
       count = s5_tuple_count;
-      tuple_radius = (count == tuple_size_i) ? s5_tuple[PamIdxW'(tuple_size_i-1'b1)] : MetricInf;
     end else begin
       hyp_valid = s5_hyp_valid_q;
       clip_radius = s5_clip_hyp_q;
       count = s5_tuple_count_q;
-      tuple_radius = (count == tuple_size_i) ? s5_tuple_q[PamIdxW'(tuple_size_i-1'b1)] : MetricInf;
     end
+    tuple_radius = (count == tuple_size_i) ? s5_last_wide : MetricInf;
     if (!hyp_valid) begin
       clip_radius = MetricInf;
     end
@@ -508,18 +608,20 @@ module kur_tse_update
     if (s5_q.valid) begin
       if (!s5_q.start) begin
         level_valid_q[s5_q.path][s5_q.level] <= sib_found;
-        next_metric_q[s5_q.path][s5_q.level] <= sib_metric;
+        next_dist_q[s5_q.path][s5_q.level] <= sib_dist;
+        next_full_q[s5_q.path][s5_q.level] <= sib_full;
         next_symbol_q[s5_q.path][s5_q.level] <= '{index_i: sib_index_i, index_q: sib_index_q};
         next_row_q[s5_q.path][s5_q.level] <= sib_row;
       end
       for (int l = 0; l < MaxLayers; l++) begin
-        if (l < int'(s5_q.low)) begin
+        if (s5_visit && (l < int'(s5_q.low))) begin
           level_valid_q[s5_q.path][l] <= 1'b0;
         end
       end
-      if (!s5_q.leaf) begin
+      if (s5_visit && !s5_q.leaf) begin
         level_valid_q[s5_q.path][s5_q.low] <= 1'b1;
-        next_metric_q[s5_q.path][s5_q.low] <= s5_near_metric_q;
+        next_dist_q[s5_q.path][s5_q.low] <= s5_low_dist_q;
+        next_full_q[s5_q.path][s5_q.low] <= s5_low_full_q;
         next_symbol_q[s5_q.path][s5_q.low] <= '{
             index_i: s5_low_order_q.i.nearest,
             index_q: s5_low_order_q.q.nearest
@@ -546,7 +648,7 @@ module kur_tse_update
         tuple_count_q[turn_i] <= '0;
         has_q[turn_i] <= '0;
       end
-      if (s5_q.valid) begin
+      if (s5_visit) begin
         radius_q[s5_q.path] <= s5_radius;
       end
       if (s5_leaf) begin
@@ -568,7 +670,8 @@ module kur_tse_update
   // Read ports
   for (genvar l = 0; l < MaxLayers; l++) begin : gen_turn
     assign turn_level_valid_o[l] = level_valid_rd[turn_i][l];
-    assign turn_next_metric_o[l] = next_metric_rd[turn_i][l];
+    assign turn_next_dist_o[l] = next_dist_rd[turn_i][l];
+    assign turn_next_full_o[l] = next_full_rd[turn_i][l];
     assign turn_next_symbol_o[l] = next_symbol_rd[turn_i][l];
     assign turn_next_row_o[l] = next_row_rd[turn_i][l];
   end
@@ -591,23 +694,62 @@ module kur_tse_update
     else $error("kur_tse: tuple out of order at entry %0d", t);
   end
 
+  // The widened tuple radius follows the insertion
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s5_leaf && (s5_tuple_count == tuple_size_i) |->
+                   (s5_last_wide == s5_tuple[PamIdxW'(tuple_size_i-1'b1)]
+                                    + TseMetricW'(path_widen_i[s5_q.path])))
+  else $error("kur_tse: widened tuple radius differs from the largest entry");
+
   // Radius never grows within a vector
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   s5_q.valid && !s5_q.start |-> (s5_radius <= radius_rd[s5_q.path]))
+                   s5_visit && !s5_q.start |-> (s5_radius <= radius_rd[s5_q.path]))
   else $error("kur_tse: radius grew");
 
-  // Children come in order of metric, so nothing below the radius is passed over
+  // Children come in order of distance, so nothing below the radius is passed over
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   s5_q.valid && !s5_q.start && sib_found |-> (sib_metric >= s5_q.metric))
+                   s5_q.valid && !s5_q.start && sib_found |->
+                   (sib_dist >= next_dist_rd[s5_q.path][s5_q.level]))
   else $error("kur_tse: next sibling better than the visited child");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   s5_q.valid && !s5_q.leaf |-> (s5_near_metric_q >= s5_q.metric))
+                   s5_visit && !s5_q.leaf |-> (s5_low_dist_q >= s5_q.metric))
   else $error("kur_tse: first child better than its parent");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   turn_visit_i |-> (next_metric_rd[turn_i][turn_level_i] >= parent_rd[turn_i][turn_level_i]))
+                   turn_visit_i |-> (next_dist_rd[turn_i][turn_level_i] >= parent_rd[turn_i][turn_level_i]))
   else $error("kur_tse: selected child below its parent");
+
+  // No metric, penalty sum or radius wraps: a full metric lies at or above its
+  // distance by less than a symbol's largest penalty, every leaf metric lies
+  // at or above its parent, and the widened radii at or above what they widen
+  localparam metric_t SymPenaltyMax = TseMetricW'(MaxBitsPerSymbol) * TseMetricW'({PenaltyW{1'b1}});
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s5_q.valid && !s5_q.start && sib_found |->
+                   (sib_dist >= parent_rd[s5_q.path][s5_q.level]) && (sib_full >= sib_dist)
+                   && (sib_full - sib_dist <= SymPenaltyMax))
+  else $error("kur_tse: next sibling's metric wrapped");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s5_visit && !s5_q.leaf |->
+                   (s5_low_full_q >= s5_low_dist_q) && (s5_low_full_q - s5_low_dist_q <= SymPenaltyMax))
+  else $error("kur_tse: first child's full metric wrapped");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s5_leaf |-> (s5_near_metric_q >= s5_q.metric) && (s5_near_metric_q < MetricInf)
+                   && (s5_clip_near_q >= s5_near_metric_q) && (s5_near_wide_q >= s5_near_metric_q))
+  else $error("kur_tse: leaf metric or its radius wrapped");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s5_visit && s5_hyp_valid_q |-> (s5_clip_hyp_q >= hyp_metric_rd[s5_q.path]))
+  else $error("kur_tse: clip radius wrapped");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s5_visit && (s5_tuple_count_q == tuple_size_i) |->
+                   (s5_last_wide_q >= s5_tuple_q[PamIdxW'(tuple_size_i-1'b1)])
+                   && (s5_last_wide_q < MetricInf))
+  else $error("kur_tse: tuple radius wrapped");
 `endif
 
 endmodule

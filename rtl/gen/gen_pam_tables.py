@@ -6,7 +6,6 @@ import pathlib
 
 PAM_SIZES = (2, 4, 8, 16)
 MAX_PAM = 16
-MAX_BITS = 4
 
 
 def gray(index):
@@ -25,16 +24,6 @@ def sequence(size, nearest, side_up):
     return order
 
 
-def flipped(size, nearest, side_up, bit):
-    bits = size.bit_length() - 1
-    shift = bits - 1 - bit
-    want = ((gray(nearest) >> shift) & 1) ^ 1
-    for index in sequence(size, nearest, side_up):
-        if (gray(index) >> shift) & 1 == want:
-            return index
-    raise ValueError("no flipped level")
-
-
 def rank(size, nearest, side_up, index):
     return sequence(size, nearest, side_up).index(index)
 
@@ -49,7 +38,6 @@ def table_text():
     lines.append("")
     lines.append(f"  localparam int unsigned NumPams = {len(PAM_SIZES)};")
     lines.append(f"  localparam int unsigned MaxPam = {MAX_PAM};")
-    lines.append(f"  localparam int unsigned MaxPamBits = {MAX_BITS};")
     lines.append("")
 
     # Sequence table
@@ -73,28 +61,6 @@ def table_text():
     lines.append("  };")
     lines.append("")
 
-    # Flipped-bit table
-    lines.append("  // Nearest level index with Gray bit b (0 = most significant) flipped")
-    lines.append("  localparam logic [3:0] PamFlip[NumPams][MaxPam][2][MaxPamBits] = '{")
-    pam_rows = []
-    for size in PAM_SIZES:
-        bits = size.bit_length() - 1
-        near_rows = []
-        for nearest in range(MAX_PAM):
-            side_rows = []
-            for side_up in (False, True):
-                values = []
-                for bit in range(MAX_BITS):
-                    if nearest < size and bit < bits:
-                        values.append(flipped(size, nearest, side_up, bit))
-                    else:
-                        values.append(0)
-                side_rows.append("'{" + ", ".join(f"4'd{v}" for v in values) + "}")
-            near_rows.append("      '{" + ", ".join(side_rows) + "}")
-        pam_rows.append("    '{\n" + ",\n".join(near_rows) + "\n    }")
-    lines.append(",\n".join(pam_rows))
-    lines.append("  };")
-    lines.append("")
     # Rank table
     lines.append("  // Rank of a level index by PAM, nearest index and side (1 = up)")
     lines.append("  localparam logic [3:0] PamRank[NumPams][MaxPam][2][MaxPam] = '{")

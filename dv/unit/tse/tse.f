@@ -6,7 +6,9 @@ rtl/kur_ram_1r1w.sv
 rtl/kur_tse_ctx.sv
 rtl/kur_tse_cost.sv
 rtl/kur_tse_slice.sv
+rtl/kur_tse_prior.sv
 rtl/kur_tse_corner.sv
+rtl/kur_tse_nearest.sv
 rtl/kur_tse_leaf.sv
 rtl/kur_tse_step.sv
 rtl/kur_tse_cancel.sv
