@@ -79,8 +79,6 @@ module kur_tse
   dim_penalty_t [MaxPam-1:0] s3_sib_penalty_q;
   cost_t [MaxPam-1:0] s3_low_cost_i;
   cost_t [MaxPam-1:0] s3_low_cost_q;
-  dim_penalty_t [MaxPam-1:0] s3_low_penalty_i;
-  dim_penalty_t [MaxPam-1:0] s3_low_penalty_q;
   order_t s3_low_order;
   mod_e s3_low_mod;
   step_t s4;
@@ -225,8 +223,6 @@ module kur_tse
       .sib_penalty_q_o(s3_sib_penalty_q),
       .low_cost_i_o(s3_low_cost_i),
       .low_cost_q_o(s3_low_cost_q),
-      .low_penalty_i_o(s3_low_penalty_i),
-      .low_penalty_q_o(s3_low_penalty_q),
       .s3_low_order_o(s3_low_order),
       .s3_low_mod_o(s3_low_mod),
       .s4_o(s4),
@@ -269,8 +265,6 @@ module kur_tse
       .sib_penalty_q_i(s3_sib_penalty_q),
       .low_cost_i_i(s3_low_cost_i),
       .low_cost_q_i(s3_low_cost_q),
-      .low_penalty_i_i(s3_low_penalty_i),
-      .low_penalty_q_i(s3_low_penalty_q),
       .s3_low_order_i(s3_low_order),
       .s3_low_mod_i(s3_low_mod),
       .s4_i(s4),

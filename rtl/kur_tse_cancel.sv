@@ -31,8 +31,8 @@ module kur_tse_cancel
     input level_const_t sib_const_i,
     input level_const_t low_const_i,
 
-    // Stage 3 step, for the state read a stage early, and the lower level's
-    // costs and penalties for the leaf search
+    // Stage 3 step, for the state read a stage early, the sibling's
+    // penalties, and the lower level's leaf costs for the leaf search
     output path_t s3_path_o,
     output logic [LayerW-1:0] s3_level_o,
     output logic [CtxW-1:0] s3_ctx_o,
@@ -42,8 +42,6 @@ module kur_tse_cancel
     output dim_penalty_t [MaxPam-1:0] sib_penalty_q_o,
     output cost_t [MaxPam-1:0] low_cost_i_o,
     output cost_t [MaxPam-1:0] low_cost_q_o,
-    output dim_penalty_t [MaxPam-1:0] low_penalty_i_o,
-    output dim_penalty_t [MaxPam-1:0] low_penalty_q_o,
     output order_t s3_low_order_o,
     output mod_e s3_low_mod_o,
 
@@ -175,8 +173,8 @@ module kur_tse_cancel
   end
 
   // A priori LLRs and penalties, stages 1 to 3
-  dim_penalty_t [MaxPam-1:0] low_penalty_i;
-  dim_penalty_t [MaxPam-1:0] low_penalty_q;
+  penalty_parts_t low_parts_i;
+  penalty_parts_t low_parts_q;
 
   kur_tse_prior u_prior (
       .clk_i(clk_i),
@@ -191,8 +189,8 @@ module kur_tse_cancel
       .s1_i(s1_i),
       .sib_penalty_i_o(sib_penalty_i_o),
       .sib_penalty_q_o(sib_penalty_q_o),
-      .low_penalty_i_o(low_penalty_i),
-      .low_penalty_q_o(low_penalty_q)
+      .low_parts_i_o(low_parts_i),
+      .low_parts_q_o(low_parts_q)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -219,10 +217,41 @@ module kur_tse_cancel
   slice_t s2_slice_i;
   slice_t s2_slice_q;
 
+  // Place the lower level's penalty parts as its costs are laid out. Only
+  // a leaf step adds them: a lower level that is activated takes its first
+  // child by distance, and its penalty apart.
+  function automatic penalty_part_t [MaxPam-1:0] place_parts(mod_e mod, penalty_part_t [3:0] parts,
+                                                             logic upper, logic leaf);
+    penalty_part_t [MaxPam-1:0] placed;
+    int size;
+    size   = int'(pam_size(mod));
+    placed = '0;
+    for (int k = 0; k < MaxPam; k++) begin
+      logic [3:0] code;
+      code = 4'(k) ^ (4'(k) >> 1);
+      if (leaf && (k < size)) begin
+        placed[cost_pos(mod, pam_idx_t'(k))] = upper ? parts[code[3:2]] : parts[code[1:0]];
+      end
+    end
+    return placed;
+  endfunction
+
+  penalty_part_t [MaxPam-1:0] low_upper_i;
+  penalty_part_t [MaxPam-1:0] low_lower_i;
+  penalty_part_t [MaxPam-1:0] low_upper_q;
+  penalty_part_t [MaxPam-1:0] low_lower_q;
+
+  assign low_upper_i = place_parts(s3_low_mod_q, low_parts_i.upper, 1'b1, s3_q.leaf);
+  assign low_lower_i = place_parts(s3_low_mod_q, low_parts_i.lower, 1'b0, s3_q.leaf);
+  assign low_upper_q = place_parts(s3_low_mod_q, low_parts_q.upper, 1'b1, s3_q.leaf);
+  assign low_lower_q = place_parts(s3_low_mod_q, low_parts_q.lower, 1'b0, s3_q.leaf);
+
   kur_tse_cost u_sib_cost_i (
       .clk_i(clk_i),
       .a_i(s2_sib_q.re),
       .level_i(sib_const_i),
+      .penalty_upper_i('0),
+      .penalty_lower_i('0),
       .cost_o(sib_cost_i)
   );
 
@@ -230,6 +259,8 @@ module kur_tse_cancel
       .clk_i(clk_i),
       .a_i(s2_sib_q.im),
       .level_i(sib_const_i),
+      .penalty_upper_i('0),
+      .penalty_lower_i('0),
       .cost_o(sib_cost_q)
   );
 
@@ -237,6 +268,8 @@ module kur_tse_cancel
       .clk_i(clk_i),
       .a_i(s2_low_q.re),
       .level_i(low_const_i),
+      .penalty_upper_i(low_upper_i),
+      .penalty_lower_i(low_lower_i),
       .cost_o(low_cost_i)
   );
 
@@ -244,6 +277,8 @@ module kur_tse_cancel
       .clk_i(clk_i),
       .a_i(s2_low_q.im),
       .level_i(low_const_i),
+      .penalty_upper_i(low_upper_q),
+      .penalty_lower_i(low_lower_q),
       .cost_o(low_cost_q)
   );
 
@@ -284,6 +319,12 @@ module kur_tse_cancel
   // Keep the sibling's cost tables for the corners, and of the lower level
   // only what its nearest symbol costs. The leaf search takes the whole
   // tables in this stage.
+  function automatic logic [SymPenaltyW-1:0] near_penalty(penalty_parts_t parts, pam_idx_t index);
+    logic [3:0] code;
+    code = index ^ (index >> 1);
+    return SymPenaltyW'(parts.upper[code[3:2]]) + SymPenaltyW'(parts.lower[code[1:0]]);
+  endfunction
+
   cost_t [MaxPam-1:0] s4_sib_cost_i_q;
   cost_t [MaxPam-1:0] s4_sib_cost_q_q;
   cost_t s4_near_cost_i_q;
@@ -296,8 +337,11 @@ module kur_tse_cancel
     s4_low_order_q <= s3_low_order_q;
     s4_near_cost_i_q <= low_cost_i[cost_pos(s3_low_mod_q, s3_low_order_q.i.nearest)];
     s4_near_cost_q_q <= low_cost_q[cost_pos(s3_low_mod_q, s3_low_order_q.q.nearest)];
-    s4_near_penalty_q <= SymPenaltyW'(low_penalty_i[s3_low_order_q.i.nearest])
-        + SymPenaltyW'(low_penalty_q[s3_low_order_q.q.nearest]);
+    s4_near_penalty_q <= near_penalty(
+        low_parts_i, s3_low_order_q.i.nearest
+    ) + near_penalty(
+        low_parts_q, s3_low_order_q.q.nearest
+    );
   end
 
   // Read the sibling's staircase a stage early, to keep the path and level
@@ -309,8 +353,6 @@ module kur_tse_cancel
   assign sib_ptrs_o = ptrs_rd[s3_q.path][s3_q.level];
   assign low_cost_i_o = low_cost_i;
   assign low_cost_q_o = low_cost_q;
-  assign low_penalty_i_o = low_penalty_i;
-  assign low_penalty_q_o = low_penalty_q;
   assign s3_low_order_o = s3_low_order_q;
   assign s3_low_mod_o = s3_low_mod_q;
 

@@ -13,7 +13,10 @@ module kur_tse_cost
     input level_const_t level_i,
     // verilator lint_on UNUSEDSIGNAL
 
-    // Stage two, one cycle later: cost of every level, by cost_pos()
+    // Stage two, one cycle later: penalty of every level in two parts, and
+    // the cost of every level with its penalty, by cost_pos()
+    input penalty_part_t [MaxPam-1:0] penalty_upper_i,
+    input penalty_part_t [MaxPam-1:0] penalty_lower_i,
     output cost_t [MaxPam-1:0] cost_o
 );
 
@@ -118,19 +121,25 @@ module kur_tse_cost
 
   // Lay the costs out by magnitude and sign, the same for every PAM size.
   // Leaving the size out keeps a mux off this stage's critical path, and the
-  // readers fold the size into their index with cost_pos().
+  // readers fold the size into their index with cost_pos(). The penalty
+  // enters the sum above the fraction bits, which the floor of the cost
+  // leaves untouched, so it costs an operand of the sum and no adder of its own.
   always_comb begin
     for (int e = 0; e < MaxPam; e++) begin
       // verilator lint_off UNUSEDSIGNAL
       // The sum is exact in Q.32 and the cost keeps its Q.16 part, below 2^36
       logic signed [SumW-1:0] total;
       // verilator lint_on UNUSEDSIGNAL
+      logic signed [SumW-1:0] penalty_upper;
+      logic signed [SumW-1:0] penalty_lower;
+      penalty_upper = SumW'({penalty_upper_i[e], 16'h0000});
+      penalty_lower = SumW'({penalty_lower_i[e], 16'h0000});
       if (e >= Half) begin
         total = SumW'(square_full) + SumW'(level_terms_q[e-Half]) - linear_first[e-Half]
-            - linear_second[e-Half];
+            - linear_second[e-Half] + penalty_upper + penalty_lower;
       end else begin
         total = SumW'(square_full) + SumW'(level_terms_q[Half-1-e]) + linear_first[Half-1-e]
-            + linear_second[Half-1-e];
+            + linear_second[Half-1-e] + penalty_upper + penalty_lower;
       end
       cost_o[e] = total[16+:CostW];
     end

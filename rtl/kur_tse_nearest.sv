@@ -10,12 +10,11 @@ module kur_tse_nearest
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
 
-    // Stage 3: slicing, cost table by cost_pos() and penalty by level index
+    // Stage 3: slicing and leaf costs with penalties, by cost_pos()
     input logic valid_i,
     input mod_e mod_i,
     input slice_t slice_i,
     input cost_t [MaxPam-1:0] cost_i,
-    input dim_penalty_t [MaxPam-1:0] penalty_i,
 
     // Stage 4: index of the smallest leaf cost, its cost, and for each bit,
     // most significant first, the smallest leaf cost with that bit flipped
@@ -39,7 +38,7 @@ module kur_tse_nearest
       logic [3:0] code;
       leaf_key_t key;
       code = 4'(k) ^ (4'(k) >> 1);
-      key.cost = cost_i[cost_pos(mod_i, pam_idx_t'(k))] + CostW'(penalty_i[k]);
+      key.cost = cost_i[cost_pos(mod_i, pam_idx_t'(k))];
       key.rank = kur_pam_tables_pkg::PamRank[mod_i][slice_i.nearest][slice_i.up][k];
       key.index = pam_idx_t'(k);
       keys[code] = (k < int'(pam_size(mod_i))) ? key : '1;
@@ -117,16 +116,21 @@ module kur_tse_nearest
   assign cost_o  = near[0].cost;
 
 `ifndef SYNTHESIS
-  // Leaf costs stay below the key of a missing index
+  // Leaf costs stay below a cost's bound plus a dimension's largest penalty,
+  // and so below the key of a missing index
+  localparam cost_t LeafCostLimit = cost_t'(2 ** (CostW - 1)) + cost_t'(2 ** DimPenaltyW);
+
   logic wrapped;
   logic valid_q;
 
   always_comb begin
     wrapped = 1'b0;
     for (int k = 0; k < MaxPam; k++) begin
-      logic [CostW:0] sum;
-      sum = (CostW + 1)'(cost_i[cost_pos(mod_i, pam_idx_t'(k))]) + (CostW + 1)'(penalty_i[k]);
-      if ((k < int'(pam_size(mod_i))) && (sum >= (CostW + 1)'({CostW{1'b1}}))) begin
+      if ((k < int'(pam_size(
+              mod_i
+          ))) && (cost_i[cost_pos(
+              mod_i, pam_idx_t'(k)
+          )] >= LeafCostLimit)) begin
         wrapped = 1'b1;
       end
     end

@@ -109,6 +109,16 @@ package kur_tse_pkg;
     logic [3:0] against;
   } dim_prior_t;
 
+  // Penalty of a dimension in two parts, by the two upper and by the two
+  // lower Gray code bits of an index
+  localparam int unsigned PenaltyPartW = PenaltyW + 1;
+  typedef logic [PenaltyPartW-1:0] penalty_part_t;
+
+  typedef struct packed {
+    penalty_part_t [3:0] upper;
+    penalty_part_t [3:0] lower;
+  } penalty_parts_t;
+
   // Leaf cost of one index, ordered by cost and then by rank
   typedef struct packed {
     cost_t cost;

@@ -25,12 +25,12 @@ module kur_tse_prior
     input step_t s1_i,
     // verilator lint_on UNUSEDSIGNAL
 
-    // Stage 3: penalty of every index of the sibling's and the lower level's
-    // dimensions, by level index
+    // Stage 3: penalty of every index of the sibling's dimensions, and the
+    // two parts of the lower level's penalties
     output dim_penalty_t [MaxPam-1:0] sib_penalty_i_o,
     output dim_penalty_t [MaxPam-1:0] sib_penalty_q_o,
-    output dim_penalty_t [MaxPam-1:0] low_penalty_i_o,
-    output dim_penalty_t [MaxPam-1:0] low_penalty_q_o
+    output penalty_parts_t low_parts_i_o,
+    output penalty_parts_t low_parts_q_o
 );
 
   localparam int unsigned Pairs = MaxBits / 2;
@@ -143,36 +143,40 @@ module kur_tse_prior
   // Stage 3: penalty of every level index
   // ---------------------------------------------------------------------------
 
-  // Sum the penalties of the disagreeing bits of every Gray code. The two
-  // upper and the two lower positions are summed apart and shared.
-  function automatic dim_penalty_t [MaxPam-1:0] index_penalties(dim_prior_t bits);
-    dim_penalty_t [MaxPam-1:0] penalties;
-    dim_penalty_t [3:0] upper;
-    dim_penalty_t [3:0] lower;
+  // Sum the penalties of the disagreeing bits of the two upper and of the
+  // two lower Gray code bits, for every value of those two bits
+  function automatic penalty_parts_t penalty_parts(dim_prior_t bits);
+    penalty_parts_t parts;
     for (int h = 0; h < 4; h++) begin
-      upper[h] = '0;
-      lower[h] = '0;
+      parts.upper[h] = '0;
+      parts.lower[h] = '0;
       for (int q = 0; q < 2; q++) begin
         if (h[q] == bits.against[q+2]) begin
-          upper[h] = upper[h] + DimPenaltyW'(bits.penalty[q+2]);
+          parts.upper[h] = parts.upper[h] + PenaltyPartW'(bits.penalty[q+2]);
         end
         if (h[q] == bits.against[q]) begin
-          lower[h] = lower[h] + DimPenaltyW'(bits.penalty[q]);
+          parts.lower[h] = parts.lower[h] + PenaltyPartW'(bits.penalty[q]);
         end
       end
     end
+    return parts;
+  endfunction
+
+  // Penalty of every level index: the parts of its Gray code
+  function automatic dim_penalty_t [MaxPam-1:0] index_penalties(penalty_parts_t parts);
+    dim_penalty_t [MaxPam-1:0] penalties;
     for (int k = 0; k < MaxPam; k++) begin
       logic [3:0] code;
       code = 4'(k) ^ (4'(k) >> 1);
-      penalties[k] = upper[code[3:2]] + lower[code[1:0]];
+      penalties[k] = DimPenaltyW'(parts.upper[code[3:2]]) + DimPenaltyW'(parts.lower[code[1:0]]);
     end
     return penalties;
   endfunction
 
-  assign sib_penalty_i_o = index_penalties(s3_sib_i_q);
-  assign sib_penalty_q_o = index_penalties(s3_sib_q_q);
-  assign low_penalty_i_o = index_penalties(s3_low_i_q);
-  assign low_penalty_q_o = index_penalties(s3_low_q_q);
+  assign sib_penalty_i_o = index_penalties(penalty_parts(s3_sib_i_q));
+  assign sib_penalty_q_o = index_penalties(penalty_parts(s3_sib_q_q));
+  assign low_parts_i_o   = penalty_parts(s3_low_i_q);
+  assign low_parts_q_o   = penalty_parts(s3_low_q_q);
 
 `ifndef SYNTHESIS
   // A path's LLRs are replaced only while none of its steps reads them

@@ -32,7 +32,7 @@ module kur_tse_update
     input logic [BitW:0] s1_total_i,
 
     // Stage 3 step, for the state read a stage early, with the sibling's
-    // penalties and the lower level's costs and penalties
+    // penalties and the lower level's leaf costs
     input path_t s3_path_i,
     input logic [LayerW-1:0] s3_level_i,
     input logic [CtxW-1:0] s3_ctx_i,
@@ -42,8 +42,6 @@ module kur_tse_update
     input dim_penalty_t [MaxPam-1:0] sib_penalty_q_i,
     input cost_t [MaxPam-1:0] low_cost_i_i,
     input cost_t [MaxPam-1:0] low_cost_q_i,
-    input dim_penalty_t [MaxPam-1:0] low_penalty_i_i,
-    input dim_penalty_t [MaxPam-1:0] low_penalty_q_i,
     input order_t s3_low_order_i,
     input mod_e s3_low_mod_i,
 
@@ -279,7 +277,7 @@ module kur_tse_update
       .index_q_o(sib_index_q)
   );
 
-  // Search every index of each leaf dimension, from the cost tables of
+  // Search every index of each leaf dimension, from the leaf costs of
   // stage 3
   pam_idx_t leaf_index_i;
   pam_idx_t leaf_index_q;
@@ -295,7 +293,6 @@ module kur_tse_update
       .mod_i(s3_low_mod_i),
       .slice_i(s3_low_order_i.i),
       .cost_i(low_cost_i_i),
-      .penalty_i(low_penalty_i_i),
       .index_o(leaf_index_i),
       .cost_o(leaf_cost_i),
       .flip_cost_o(flip_cost_i)
@@ -308,7 +305,6 @@ module kur_tse_update
       .mod_i(s3_low_mod_i),
       .slice_i(s3_low_order_i.q),
       .cost_i(low_cost_q_i),
-      .penalty_i(low_penalty_q_i),
       .index_o(leaf_index_q),
       .cost_o(leaf_cost_q),
       .flip_cost_o(flip_cost_q)
