@@ -118,7 +118,7 @@ module kur_tse_nearest
 `ifndef SYNTHESIS
   // Leaf costs stay below a cost's bound plus a dimension's largest penalty,
   // and so below the key of a missing index
-  localparam cost_t LeafCostLimit = cost_t'(2 ** (CostW - 1)) + cost_t'(2 ** DimPenaltyW);
+  localparam cost_t LeafCostLimit = (cost_t'(1) << (CostW - 1)) + (cost_t'(1) << DimPenaltyW);
 
   logic wrapped;
   logic valid_q;

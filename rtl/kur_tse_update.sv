@@ -720,20 +720,22 @@ module kur_tse_update
   // distance by less than a symbol's largest penalty, every leaf metric lies
   // at or above its parent, and the widened radii at or above what they widen
   localparam metric_t SymPenaltyMax = TseMetricW'(MaxBitsPerSymbol) * TseMetricW'({PenaltyW{1'b1}});
+  localparam metric_t MetricLimit = (TseMetricW'(1) << 39) + (TseMetricW'(1) << 30);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    s5_q.valid && !s5_q.start && sib_found |->
                    (sib_dist >= parent_rd[s5_q.path][s5_q.level]) && (sib_full >= sib_dist)
-                   && (sib_full - sib_dist <= SymPenaltyMax))
+                   && (sib_full - sib_dist <= SymPenaltyMax) && (sib_full < MetricLimit))
   else $error("kur_tse: next sibling's metric wrapped");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    s5_visit && !s5_q.leaf |->
-                   (s5_low_full_q >= s5_low_dist_q) && (s5_low_full_q - s5_low_dist_q <= SymPenaltyMax))
+                   (s5_low_full_q >= s5_low_dist_q) && (s5_low_full_q - s5_low_dist_q <= SymPenaltyMax)
+                   && (s5_low_full_q < MetricLimit))
   else $error("kur_tse: first child's full metric wrapped");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   s5_leaf |-> (s5_near_metric_q >= s5_q.metric) && (s5_near_metric_q < MetricInf)
+                   s5_leaf |-> (s5_near_metric_q >= s5_q.metric) && (s5_near_metric_q < MetricLimit)
                    && (s5_clip_near_q >= s5_near_metric_q) && (s5_near_wide_q >= s5_near_metric_q))
   else $error("kur_tse: leaf metric or its radius wrapped");
 
