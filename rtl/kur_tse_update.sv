@@ -664,10 +664,13 @@ module kur_tse_update
   end
 
   // Read ports
+  // The leaf level never holds a next child. Reading its full metric as zero
+  // leaves its registers unread, which the selection already does for the
+  // distance.
   for (genvar l = 0; l < MaxLayers; l++) begin : gen_turn
     assign turn_level_valid_o[l] = level_valid_rd[turn_i][l];
     assign turn_next_dist_o[l] = next_dist_rd[turn_i][l];
-    assign turn_next_full_o[l] = next_full_rd[turn_i][l];
+    assign turn_next_full_o[l] = (l == 0) ? '0 : next_full_rd[turn_i][l];
     assign turn_next_symbol_o[l] = next_symbol_rd[turn_i][l];
     assign turn_next_row_o[l] = next_row_rd[turn_i][l];
   end
