@@ -29,19 +29,26 @@ module kur_tse_nearest
     return ({second.cost, second.rank} < {first.cost, first.rank}) ? second : first;
   endfunction
 
-  // Leaf cost and rank of every index, placed by its Gray code. Indices past
+  // Take the leaf costs where the cost tables hold them, with the rank of
+  // their index, and order them by the Gray code of their place. A smaller
+  // PAM fills the middle places, where its index bits are the code's top bit
+  // and its low bits, some inverted, and the bits between stay constant.
+  // Splitting by a code bit therefore splits the PAM by one of its own bits,
+  // and no mux on the PAM size comes before the comparisons. Places outside
   // the PAM take the largest key, which no leaf cost reaches.
   leaf_key_t [MaxPam-1:0] keys;
 
   always_comb begin
-    for (int k = 0; k < MaxPam; k++) begin
+    int size;
+    size = int'(pam_size(mod_i));
+    for (int e = 0; e < MaxPam; e++) begin
       logic [3:0] code;
       leaf_key_t key;
-      code = 4'(k) ^ (4'(k) >> 1);
-      key.cost = cost_i[cost_pos(mod_i, pam_idx_t'(k))];
-      key.rank = kur_pam_tables_pkg::PamRank[mod_i][slice_i.nearest][slice_i.up][k];
-      key.index = pam_idx_t'(k);
-      keys[code] = (k < int'(pam_size(mod_i))) ? key : '1;
+      code = 4'(e) ^ (4'(e) >> 1);
+      key.cost = cost_i[e];
+      key.rank = kur_pam_tables_pkg::PamRank[mod_i][slice_i.nearest][slice_i.up][e];
+      key.place = pam_idx_t'(e);
+      keys[code] = ((e >= MaxPam / 2 - size / 2) && (e < MaxPam / 2 + size / 2)) ? key : '1;
     end
   end
 
@@ -86,6 +93,8 @@ module kur_tse_nearest
 
   // ---------------------------------------------------------------------------
   // Stage 4: the smaller half holds the nearest index, the larger the flipped
+  // one. The PAM's top bit splits by the code's top bit, and its bit at
+  // position q from the least significant by the code's bit q.
   // ---------------------------------------------------------------------------
 
   leaf_key_t [3:0] near;
@@ -106,13 +115,15 @@ module kur_tse_nearest
     bits = int'(pam_bits(mod_q));
     flip_cost_o = '0;
     for (int b = 0; b < 4; b++) begin
-      if (b < bits) begin
+      if (b == 0) begin
+        flip_cost_o[b] = far_cost[3];
+      end else if (b < bits) begin
         flip_cost_o[b] = far_cost[bits-1-b];
       end
     end
   end
 
-  assign index_o = near[0].index;
+  assign index_o = near[0].place - pam_idx_t'(MaxPam / 2 - pam_size(mod_q) / 2);
   assign cost_o  = near[0].cost;
 
 `ifndef SYNTHESIS
@@ -147,12 +158,10 @@ module kur_tse_nearest
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> !wrapped)
   else $error("kur_tse: leaf cost out of range");
 
-  // Every bit of the PAM finds the same nearest index
+  // Either half of every code bit holds the smallest key
   for (genvar q = 1; q < 4; q++) begin : gen_same
-    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q && (q < int'(pam_bits(
-        mod_q
-    ))) |-> (near[q] == near[0]))
-    else $error("kur_tse: nearest leaf index differs between bit %0d and bit 0", q);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q |-> (near[q] == near[0]))
+    else $error("kur_tse: nearest leaf place differs between code bit %0d and bit 0", q);
   end
 `endif
 

@@ -119,11 +119,11 @@ package kur_tse_pkg;
     penalty_part_t [3:0] lower;
   } penalty_parts_t;
 
-  // Leaf cost of one index, ordered by cost and then by rank
+  // Leaf cost at one cost place, ordered by cost and then by rank
   typedef struct packed {
     cost_t cost;
     pam_idx_t rank;
-    pam_idx_t index;
+    pam_idx_t place;
   } leaf_key_t;
 
   // Result record as it waits in the FIFO, bits already packed

@@ -61,8 +61,9 @@ def table_text():
     lines.append("  };")
     lines.append("")
 
-    # Rank table
-    lines.append("  // Rank of a level index by PAM, nearest index and side (1 = up)")
+    # Rank table, by the place of a level index in a cost table
+    lines.append("  // Rank of the level index at each cost place (index + 8 - size / 2) by PAM,")
+    lines.append("  // nearest index and side (1 = up); places outside the PAM hold zero")
     lines.append("  localparam logic [3:0] PamRank[NumPams][MaxPam][2][MaxPam] = '{")
     pam_rows = []
     for size in PAM_SIZES:
@@ -71,8 +72,9 @@ def table_text():
             side_rows = []
             for side_up in (False, True):
                 values = []
-                for index in range(MAX_PAM):
-                    if nearest < size and index < size:
+                for place in range(MAX_PAM):
+                    index = place - (MAX_PAM // 2 - size // 2)
+                    if nearest < size and 0 <= index < size:
                         values.append(rank(size, nearest, side_up, index))
                     else:
                         values.append(0)
