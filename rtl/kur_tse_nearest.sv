@@ -115,10 +115,12 @@ module kur_tse_nearest
     bits = int'(pam_bits(mod_q));
     flip_cost_o = '0;
     for (int b = 0; b < 4; b++) begin
+      logic [1:0] code_bit;
+      code_bit = 2'(bits - 1 - b);
       if (b == 0) begin
         flip_cost_o[b] = far_cost[3];
       end else if (b < bits) begin
-        flip_cost_o[b] = far_cost[bits-1-b];
+        flip_cost_o[b] = far_cost[code_bit];
       end
     end
   end

@@ -68,8 +68,10 @@ module kur_tse_prior
     last = quadrature ? 2 * bits - 1 : bits - 1;
     llrs = '0;
     for (int q = 0; q < 4; q++) begin
+      logic [2:0] place;
+      place = 3'(last - q);
       if (q < bits) begin
-        llrs[q] = level_llrs[last-q];
+        llrs[q] = level_llrs[place];
       end
     end
     return llrs;
