@@ -115,8 +115,10 @@ package kur_pkg;
   localparam int unsigned MetricF = 16;
   // sphere-clip distance C: unsigned Q8.16
   localparam int unsigned ClipW = 24;
-  // a priori penalty of one bit and the extrinsic widening: unsigned Q8.16
-  localparam int unsigned PenaltyW = 24;
+  // a priori penalty of one bit, never saturated: unsigned Q15.16
+  localparam int unsigned PenaltyW = 31;
+  // extrinsic widening Wa, saturated: unsigned Q8.16
+  localparam int unsigned WideningW = 24;
   // counter-minus-hypothesis differences up to C plus the widening: Q9.16
   localparam int unsigned DiffW = ClipW + 1;
   // a priori weight w per context: unsigned Q8.24 metric units per LLR LSB

@@ -58,7 +58,7 @@ module kur_tse
   z_cplx_t [MaxLayers-1:0] start_z;
   logic [MaxBits-1:0][LlrW-1:0] start_la;
   logic [PathSlots-1:0][DiffW-1:0] path_clip;
-  logic [PathSlots-1:0][PenaltyW-1:0] path_widen;
+  widening_t [PathSlots-1:0] path_widen;
 
   // Context copy
   r_cplx_t [MaxLayers-1:0] s1_row;

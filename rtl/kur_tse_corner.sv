@@ -54,14 +54,16 @@ module kur_tse_corner
     pam_idx_t index_q;
   } group_cand_t;
 
-  // Corner of one staircase row, with the places of its two costs
+  // Corner of one staircase row, with the places of its two costs and the
+  // penalties of its two indices
   typedef struct packed {
     logic valid;
     pam_idx_t index_i;
     pam_idx_t index_q;
     pam_idx_t pos_i;
     pam_idx_t pos_q;
-    logic [SymPenaltyW-1:0] penalty;
+    dim_penalty_t penalty_i;
+    dim_penalty_t penalty_q;
   } corner_t;
 
   corner_t [MaxPam-1:0] corners;
@@ -85,7 +87,9 @@ module kur_tse_corner
 
   // Find the corners of the staircase and their cost places a stage ahead of
   // the costs. The enumeration state and pointers are read in stage 3, so the
-  // table lookups stay off the cost sums.
+  // table lookups stay off the cost sums. The two penalties of a corner are
+  // added with its costs in stage 4, to keep a carry chain behind the table
+  // lookups out of stage 3.
   always_comb begin
     int unsigned size;
     size = pam_size(mod_i);
@@ -99,12 +103,13 @@ module kur_tse_corner
       if (r > 0) begin
         corner = corner && (pointers_i[r-1] > pointers_i[r]);
       end
-      corners[r].valid   = corner;
+      corners[r].valid = corner;
       corners[r].index_i = index_i;
       corners[r].index_q = index_q;
-      corners[r].pos_i   = cost_pos(mod_i, index_i);
-      corners[r].pos_q   = cost_pos(mod_i, index_q);
-      corners[r].penalty = SymPenaltyW'(penalty_i_i[index_i]) + SymPenaltyW'(penalty_q_i[index_q]);
+      corners[r].pos_i = cost_pos(mod_i, index_i);
+      corners[r].pos_q = cost_pos(mod_i, index_q);
+      corners[r].penalty_i = penalty_i_i[index_i];
+      corners[r].penalty_q = penalty_q_i[index_q];
     end
   end
 
@@ -118,7 +123,7 @@ module kur_tse_corner
       rows[r].valid = corners_q[r].valid;
       rows[r].sum = SumW'(cost_i_i[corners_q[r].pos_i]) + SumW'(cost_q_i[corners_q[r].pos_q]);
       rows[r].full = FullW'(cost_i_i[corners_q[r].pos_i]) + FullW'(cost_q_i[corners_q[r].pos_q])
-          + FullW'(corners_q[r].penalty);
+          + FullW'(corners_q[r].penalty_i) + FullW'(corners_q[r].penalty_q);
       rows[r].row = PamIdxW'(r);
       rows[r].index_i = corners_q[r].index_i;
       rows[r].index_q = corners_q[r].index_q;

@@ -4,7 +4,8 @@ package kur_tse_pkg;
 
   import kur_pkg::*;
 
-  // Search widths; no metric of an 8-level tree can reach 2^39
+  // Search widths; every metric of an 8-level tree, penalties included,
+  // stays below 2^39 + 2^37
   localparam int unsigned TseMetricW = 40;
   localparam logic [TseMetricW-1:0] MetricInf = '1;
   localparam int unsigned ResW = 28;
@@ -34,6 +35,7 @@ package kur_tse_pkg;
   localparam int unsigned SymPenaltyW = PenaltyW + 3;
   typedef logic [PenaltyW-1:0] penalty_t;
   typedef logic [DimPenaltyW-1:0] dim_penalty_t;
+  typedef logic [WideningW-1:0] widening_t;
   localparam int unsigned PriorProductW = LlrMagW + PriorWeightW;
 
   // Place of a level's first a priori byte, counted in byte pairs, because
@@ -152,14 +154,21 @@ package kur_tse_pkg;
     return (llr[LlrMagW-1:0] == '0) ? '1 : -llr[LlrMagW-1:0];
   endfunction
 
-  // Penalty of an LLR magnitude a: min(rnd(a * w, 8), 2^24 - 1), rounding half up
+  // Penalty of an LLR magnitude a: rnd(a * w, 8), rounding half up, never
+  // saturated. It fits PenaltyW bits, because a is at most 127.
   function automatic penalty_t prior_penalty(logic [LlrMagW-1:0] magnitude,
                                              logic [PriorWeightW-1:0] weight);
     logic [PriorProductW-1:0] product;
-    logic [PriorProductW-1:0] rounded;
     product = PriorProductW'(magnitude) * PriorProductW'(weight);
-    rounded = (product + PriorProductW'(128)) >> 8;
-    return (rounded > PriorProductW'({PenaltyW{1'b1}})) ? '1 : rounded[PenaltyW-1:0];
+    return PenaltyW'((product + PriorProductW'(128)) >> 8);
+  endfunction
+
+  // Widening Wa of the largest magnitude: its penalty, saturated at 2^24 - 1
+  function automatic widening_t prior_widening(logic [LlrMagW-1:0] magnitude,
+                                               logic [PriorWeightW-1:0] weight);
+    penalty_t rounded;
+    rounded = prior_penalty(magnitude, weight);
+    return (rounded > PenaltyW'({WideningW{1'b1}})) ? '1 : rounded[WideningW-1:0];
   endfunction
 
   function automatic int unsigned pam_size(mod_e mod);

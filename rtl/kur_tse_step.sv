@@ -26,7 +26,7 @@ module kur_tse_step
 
     // Clip distance C' = C + Wa and widening Wa of every path
     output logic [PathSlots-1:0][DiffW-1:0] path_clip_o,
-    output logic [PathSlots-1:0][PenaltyW-1:0] path_widen_o,
+    output widening_t [PathSlots-1:0] path_widen_o,
 
     // Level state of the path whose turn it is
     input logic [MaxLayers-1:0] turn_level_valid_i,
@@ -67,7 +67,7 @@ module kur_tse_step
   logic [SlotW-1:0] slot_q[Paths];
   logic [CtxW-1:0] ctx_q[Paths];
   logic [DiffW-1:0] clip_q[Paths];
-  penalty_t widen_q[Paths];
+  widening_t widen_q[Paths];
 
   path_t turn_q;
   step_t s1_q;
@@ -210,11 +210,11 @@ module kur_tse_step
   assign start_la_o = start_q.la;
 
   // Widen the clip distance of a vector by the penalty of its largest a
-  // priori LLR when the job returns extrinsic LLRs
-  penalty_t start_widen;
+  // priori LLR, saturated, when the job returns extrinsic LLRs
+  widening_t start_widen;
   logic [DiffW-1:0] start_clip;
 
-  assign start_widen = widen_i ? prior_penalty(start_q.a_max, ctx_prior_w_i[start_q.ctx]) : '0;
+  assign start_widen = widen_i ? prior_widening(start_q.a_max, ctx_prior_w_i[start_q.ctx]) : '0;
   assign start_clip  = ctx_clip_i[start_q.ctx] + DiffW'(start_widen);
 
   // A record the FIFO refused stays offered from the ended path's state until

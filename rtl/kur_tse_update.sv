@@ -13,7 +13,7 @@ module kur_tse_update
     input logic [TupleCountW-1:0] tuple_size_i,
     input mod_e [NumContexts-1:0][MaxLayers-1:0] mods_i,
     input logic [PathSlots-1:0][DiffW-1:0] path_clip_i,
-    input logic [PathSlots-1:0][PenaltyW-1:0] path_widen_i,
+    input widening_t [PathSlots-1:0] path_widen_i,
 
     // Step launch, and the level state of the path whose turn it is
     input path_t turn_i,
@@ -154,7 +154,7 @@ module kur_tse_update
   metric_t s5_count_radius_q;
 
   logic [DiffW-1:0] step_clip;
-  penalty_t step_widen;
+  widening_t step_widen;
   mod_e [MaxLayers-1:0] step_mods;
 
   assign step_clip  = path_clip_i[s4_i.path];
@@ -723,7 +723,7 @@ module kur_tse_update
   // distance by less than a symbol's largest penalty, every leaf metric lies
   // at or above its parent, and the widened radii at or above what they widen
   localparam metric_t SymPenaltyMax = TseMetricW'(MaxBitsPerSymbol) * TseMetricW'({PenaltyW{1'b1}});
-  localparam metric_t MetricLimit = (TseMetricW'(1) << 39) + (TseMetricW'(1) << 30);
+  localparam metric_t MetricLimit = (TseMetricW'(1) << 39) + (TseMetricW'(1) << 37);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    s5_q.valid && !s5_q.start && sib_found |->
