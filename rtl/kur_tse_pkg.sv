@@ -4,7 +4,8 @@ package kur_tse_pkg;
 
   import kur_pkg::*;
 
-  // Search widths; no metric of an 8-level tree can reach 2^39
+  // Search widths; every metric of an 8-level tree, penalties included,
+  // stays below 2^39 + 2^37
   localparam int unsigned TseMetricW = 40;
   localparam logic [TseMetricW-1:0] MetricInf = '1;
   localparam int unsigned ResW = 28;
@@ -27,6 +28,20 @@ package kur_tse_pkg;
   typedef logic [PamIdxW-1:0] pam_idx_t;
   typedef logic [PtrW-1:0] ptr_t;
   typedef logic [PairCountW-1:0] pair_count_t;
+
+  // A priori penalties of one bit, of one dimension of a symbol (up to four
+  // bits) and of a symbol, in the metric format
+  localparam int unsigned DimPenaltyW = PenaltyW + 2;
+  localparam int unsigned SymPenaltyW = PenaltyW + 3;
+  typedef logic [PenaltyW-1:0] penalty_t;
+  typedef logic [DimPenaltyW-1:0] dim_penalty_t;
+  typedef logic [WideningW-1:0] widening_t;
+  localparam int unsigned PriorProductW = LlrMagW + PriorWeightW;
+
+  // Place of a level's first a priori byte, counted in byte pairs, because
+  // every symbol carries an even number of bits
+  localparam int unsigned LlrPairW = $clog2(MaxBits / 2);
+  typedef logic [LlrPairW-1:0] llr_pair_t;
 
   // Paths interleaved on the six-stage step pipeline. Path state is read
   // through views of PathSlots entries, one for every value of the index.
@@ -75,6 +90,7 @@ package kur_tse_pkg;
   typedef struct packed {
     logic valid;
     logic start;
+    logic skip;
     path_t path;
     logic [CtxW-1:0] ctx;
     logic [LayerW-1:0] level;
@@ -86,11 +102,38 @@ package kur_tse_pkg;
     pam_idx_t row;
   } step_t;
 
+  // A priori LLRs of one dimension of a level by Gray code position (0 = least
+  // significant), and their penalties with the bit value that disagrees
+  typedef logic [3:0][LlrW-1:0] dim_llrs_t;
+
+  typedef struct packed {
+    penalty_t [3:0] penalty;
+    logic [3:0] against;
+  } dim_prior_t;
+
+  // Penalty of a dimension in two parts, by the two upper and by the two
+  // lower Gray code bits of an index
+  localparam int unsigned PenaltyPartW = PenaltyW + 1;
+  typedef logic [PenaltyPartW-1:0] penalty_part_t;
+
+  typedef struct packed {
+    penalty_part_t [3:0] upper;
+    penalty_part_t [3:0] lower;
+  } penalty_parts_t;
+
+  // Leaf cost at one cost place, ordered by cost and then by rank
+  typedef struct packed {
+    cost_t cost;
+    pam_idx_t rank;
+    pam_idx_t place;
+  } leaf_key_t;
+
   // Result record as it waits in the FIFO, bits already packed
   typedef struct packed {
     logic [SlotW-1:0] slot;
     logic [CtxW-1:0] ctx;
     logic [BudgetW-1:0] nodes;
+    logic empty;
     logic [BeatCountW-1:0] beats;
     logic [MaxBits-1:0] hyp;
     logic [MaxBits-1:0] has_counter;
@@ -102,6 +145,31 @@ package kur_tse_pkg;
     record_head_t head;
     record_half_t [1:0] diff;
   } record_t;
+
+  // Magnitude of an a priori LLR, -128 read as -127
+  function automatic logic [LlrMagW-1:0] llr_magnitude(logic [LlrW-1:0] llr);
+    if (!llr[LlrW-1]) begin
+      return llr[LlrMagW-1:0];
+    end
+    return (llr[LlrMagW-1:0] == '0) ? '1 : -llr[LlrMagW-1:0];
+  endfunction
+
+  // Penalty of an LLR magnitude a: rnd(a * w, 8), rounding half up, never
+  // saturated. It fits PenaltyW bits, because a is at most 127.
+  function automatic penalty_t prior_penalty(logic [LlrMagW-1:0] magnitude,
+                                             logic [PriorWeightW-1:0] weight);
+    logic [PriorProductW-1:0] product;
+    product = PriorProductW'(magnitude) * PriorProductW'(weight);
+    return PenaltyW'((product + PriorProductW'(128)) >> 8);
+  endfunction
+
+  // Widening Wa of the largest magnitude: its penalty, saturated at 2^24 - 1
+  function automatic widening_t prior_widening(logic [LlrMagW-1:0] magnitude,
+                                               logic [PriorWeightW-1:0] weight);
+    penalty_t rounded;
+    rounded = prior_penalty(magnitude, weight);
+    return (rounded > PenaltyW'({WideningW{1'b1}})) ? '1 : rounded[WideningW-1:0];
+  endfunction
 
   function automatic int unsigned pam_size(mod_e mod);
     unique case (mod)
