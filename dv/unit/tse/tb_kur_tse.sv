@@ -53,6 +53,14 @@ module tb_kur_tse;
   logic [MaxBits-1:0] exp_hyp[128][MaxCheckpoints];
   logic [MaxBits-1:0] exp_has[128][MaxCheckpoints];
   logic [DiffW-1:0] exp_diff[128][MaxCheckpoints][MaxBits];
+  logic exp_empty[128][MaxCheckpoints];
+  logic [LlrW-1:0] exp_llr[128][MaxCheckpoints][MaxBits];
+  logic [LlrW-1:0] exp_la[128][MaxBits];
+  int unsigned exp_mode[128];
+  int unsigned exp_clip[128];
+  int unsigned exp_mant[128];
+  int exp_scale[128];
+  logic exp_check_empty[128];
   logic [CtxW-1:0] exp_ctx[128];
   int unsigned exp_cap[128];
   logic exp_open[128];
@@ -60,6 +68,7 @@ module tb_kur_tse;
 
   int unsigned passed;
   int unsigned failed;
+  string mode_names[3] = '{"plain", "extrinsic", "posterior"};
 
   // End a hung run as a failed check
   localparam longint unsigned WatchdogCycles = 8_000_000;
@@ -86,6 +95,9 @@ module tb_kur_tse;
   int unsigned seed;
   int unsigned aborted_records;
   int unsigned aborted_without_leaf;
+  int unsigned prior_records;
+  int unsigned empty_records;
+  int unsigned llr_errors;
 
   // Bench counters are cleared by the stimulus process, so they use plain always
   always @(posedge clk) cycle <= cycle + 1;
@@ -120,17 +132,51 @@ module tb_kur_tse;
     res_ready <= (cycle >= stall_until) && !held && ($urandom_range(99) >= backpressure);
   end
 
+  // Turn one record bit into its LLR as the soft-output unit does
+  function automatic int soft_llr(input logic hyp, input logic has, input logic empty,
+                                  input logic [DiffW-1:0] diff, input int prior, input int clip,
+                                  input int mant, input int scale, input int mode);
+    logic [127:0] product;
+    int shift;
+    int magnitude;
+    int sign;
+    int value;
+    if (empty) return 0;
+    sign = hyp ? -1 : 1;
+    if (!has) return sign * clip;
+    product = 128'(diff) * 128'(mant);
+    shift   = scale - 31;
+    if (shift > 64) begin
+      product = (product != 0) ? 128'd256 : 128'd0;
+    end else if (shift >= 0) begin
+      product = product << shift;
+    end else if (shift < -100) begin
+      product = '0;
+    end else begin
+      product = (product + (128'd1 << (-shift - 1))) >> (-shift);
+    end
+    // Hold the magnitude at 255, which changes no LLR
+    magnitude = (product > 128'd255) ? 255 : int'(product);
+    if (mode == 1) begin
+      value = sign * magnitude - ((prior == -128) ? -127 : prior);
+      return (value > clip) ? clip : ((value < -clip) ? -clip : value);
+    end
+    return sign * ((magnitude > clip) ? clip : magnitude);
+  endfunction
+
   // Collect and check result records
   logic [MaxBits-1:0] got_hyp;
   logic [MaxBits-1:0] got_has;
   logic [DiffW-1:0] got_diff[MaxBits];
   int unsigned got_beats;
+  int unsigned got_empty_beats;
 
   task automatic check_record(input int unsigned slot, input int unsigned nodes,
                               input logic [CtxW-1:0] ctx, input int unsigned beats);
     int unsigned errors;
     int unsigned total;
     int unsigned point;
+    logic got_empty;
     errors = 0;
     total  = exp_total[slot];
     if (!exp_open[slot]) begin
@@ -155,6 +201,15 @@ module tb_kur_tse;
       errors++;
     end
 
+    // The empty flag stands on every beat of a record without a leaf, and on none otherwise
+    if (exp_empty[slot][point]) empty_records++;
+    if (exp_check_empty[slot] && got_empty_beats != (exp_empty[slot][point] ? beats : 0)) begin
+      errors++;
+      $display("[%0d] slot %0d: empty flag on %0d of %0d beats, expected on %0d", cycle, slot,
+               got_empty_beats, beats, exp_empty[slot][point] ? beats : 0);
+    end
+    if (exp_mode[slot] != 0) prior_records++;
+
     for (int j = 0; j < MaxBits; j++) begin
       if (j >= total) begin
         if (got_hyp[j] || got_has[j] || (got_diff[j] != '0)) errors++;
@@ -164,12 +219,28 @@ module tb_kur_tse;
         if (got_diff[j] != exp_diff[slot][point][j]) errors++;
       end
     end
+
+    // Check the LLRs that the record gives in the job's output mode
+    got_empty = exp_check_empty[slot] && (got_empty_beats != 0);
+    for (int j = 0; j < total; j++) begin
+      int llr;
+      llr = soft_llr(got_hyp[j], got_has[j], got_empty, got_diff[j],
+                     int'($signed(exp_la[slot][j])), exp_clip[slot], exp_mant[slot],
+                     exp_scale[slot], exp_mode[slot]);
+      if (llr != int'($signed(exp_llr[slot][point][j]))) begin
+        errors++;
+        llr_errors++;
+        $display("    bit %0d: LLR %0d expected %0d (a priori %0d)", j, llr,
+                 $signed(exp_llr[slot][point][j]), $signed(exp_la[slot][j]));
+      end
+    end
     if (errors == 0) begin
       passed++;
     end else begin
       failed++;
-      $display("[%0d] FAIL slot %0d: %0d mismatches, nodes %0d expected %0d%s", cycle, slot,
-               errors, nodes, exp_nodes[slot], exp_aborted[slot] ? " (aborted)" : "");
+      $display("[%0d] FAIL slot %0d: %0d mismatches, nodes %0d expected %0d, aborted %0d, %s",
+               cycle, slot, errors, nodes, exp_nodes[slot], exp_aborted[slot],
+               mode_names[exp_mode[slot]]);
       for (int j = 0; j < total; j++) begin
         if (got_hyp[j] != exp_hyp[slot][point][j] || got_has[j] != exp_has[slot][point][j]
             || got_diff[j] != exp_diff[slot][point][j]) begin
@@ -187,6 +258,7 @@ module tb_kur_tse;
         $display("[%0d] FAIL first flag on beat %0d", cycle, got_beats);
         failed++;
       end
+      if (res.empty) got_empty_beats++;
       for (int e = 0; e < ResultBitsPerBeat; e++) begin
         got_hyp[got_beats*16+e]  = res.hyp[e];
         got_has[got_beats*16+e]  = res.has_counter[e];
@@ -196,6 +268,7 @@ module tb_kur_tse;
       if (res.last) begin
         check_record(res.slot, res.nodes, res.ctx, got_beats);
         got_beats = 0;
+        got_empty_beats = 0;
         got_hyp   = '0;
         got_has   = '0;
         foreach (got_diff[j]) got_diff[j] = '0;
@@ -205,15 +278,22 @@ module tb_kur_tse;
 
   // Read one expected record and its checkpoints
   task automatic read_expect(input int fd, input int unsigned cap, input logic [CtxW-1:0] ctx,
-                             input logic aborted);
+                             input logic aborted, input logic check_empty);
     int unsigned slot;
     int unsigned nodes;
     int unsigned total;
     int unsigned points;
+    int unsigned mode;
+    int unsigned clip;
+    int unsigned mant;
+    int scale;
+    int unsigned empty;
     logic [MaxBits-1:0] hyp;
     logic [MaxBits-1:0] has;
     logic [DiffW-1:0] value;
-    void'($fscanf(fd, "%d %d %d %d", slot, nodes, total, points));
+    logic [LlrW-1:0] byte_value;
+    void'($fscanf(fd, "%d %d %d %d %d %d %d %d", slot, nodes, total, points, mode, clip, mant,
+                  scale));
     if (points == 0 || points > MaxCheckpoints) begin
       $display("[%0d] FAIL slot %0d has %0d checkpoints", cycle, slot, points);
       failed++;
@@ -222,14 +302,28 @@ module tb_kur_tse;
     exp_nodes[slot] = nodes;
     exp_total[slot] = total;
     exp_checkpoints[slot] = points;
+    exp_mode[slot] = mode;
+    exp_clip[slot] = clip;
+    exp_mant[slot] = mant;
+    exp_scale[slot] = scale;
+    exp_check_empty[slot] = check_empty;
+    for (int j = 0; j < total; j++) begin
+      void'($fscanf(fd, "%h", byte_value));
+      exp_la[slot][j] = byte_value;
+    end
     for (int p = 0; p < points; p++) begin
-      void'($fscanf(fd, "%d %h %h", exp_from[slot][p], hyp, has));
+      void'($fscanf(fd, "%d %d %h %h", exp_from[slot][p], empty, hyp, has));
+      exp_empty[slot][p] = empty[0];
       exp_hyp[slot][p] = hyp;
       exp_has[slot][p] = has;
       for (int j = 0; j < MaxBits; j++) exp_diff[slot][p][j] = '0;
       for (int j = 0; j < total; j++) begin
         void'($fscanf(fd, "%h", value));
         exp_diff[slot][p][j] = value;
+      end
+      for (int j = 0; j < total; j++) begin
+        void'($fscanf(fd, "%h", byte_value));
+        exp_llr[slot][p][j] = byte_value;
       end
     end
     if (exp_open[slot]) begin
@@ -268,6 +362,7 @@ module tb_kur_tse;
     logic abort_armed;
     int unsigned wait_minimum;
     int unsigned wait_from;
+    logic check_empty;
     if (!$value$plusargs("cases=%s", path)) path = "build/tse/cases";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("backpressure=%d", backpressure)) backpressure = 30;
@@ -285,6 +380,10 @@ module tb_kur_tse;
     waiting_ends = 0;
     aborted_records = 0;
     aborted_without_leaf = 0;
+    prior_records = 0;
+    empty_records = 0;
+    llr_errors = 0;
+    check_empty = 1'b0;
     void'($urandom(seed));
     passed = 0;
     failed = 0;
@@ -295,6 +394,7 @@ module tb_kur_tse;
     abort_delay = 0;
     abort_armed = 1'b0;
     got_beats = 0;
+    got_empty_beats = 0;
     got_hyp = '0;
     got_has = '0;
     foreach (got_diff[j]) got_diff[j] = '0;
@@ -325,9 +425,16 @@ module tb_kur_tse;
         "J": begin
           int unsigned layers;
           int unsigned tuple_size;
-          void'($fscanf(fd_stim, "%d %d", layers, tuple_size));
+          int unsigned prior;
+          int unsigned posterior;
+          int unsigned empty_flag;
+          void'($fscanf(fd_stim, "%d %d %d %d %d", layers, tuple_size, prior, posterior,
+                        empty_flag));
           job.layers = LayerCountW'(layers);
-          job.tuple  = TupleCountW'(tuple_size);
+          job.tuple = TupleCountW'(tuple_size);
+          job.prior = prior[0];
+          job.posterior = posterior[0];
+          check_empty = empty_flag[0];
           @(negedge clk);
         end
         "B": begin
@@ -336,12 +443,15 @@ module tb_kur_tse;
           int unsigned last;
           int unsigned mod;
           logic [RW-1:0] e;
-          logic [DiffW-1:0] clip;
+          logic [ClipW-1:0] clip;
+          int unsigned layer;
+          logic [PriorWeightW-1:0] prior_w;
           logic [RW-1:0] re;
           logic [RW-1:0] im;
           ctx_bcast_t beat;
           beat = '0;
-          void'($fscanf(fd_stim, "%d %d %d %d %h %h", ctx, level, last, mod, e, clip));
+          void'($fscanf(fd_stim, "%d %d %d %d %h %h %d %h", ctx, level, last, mod, e, clip, layer,
+                        prior_w));
           for (int l = 0; l < MaxLayers; l++) begin
             void'($fscanf(fd_stim, "%h %h", re, im));
             beat.r[l].re = re;
@@ -354,6 +464,8 @@ module tb_kur_tse;
           beat.e = e;
           beat.w = $urandom();
           beat.clip_dist = clip;
+          beat.layer = LayerW'(layer);
+          beat.prior_w = prior_w;
           bcast = beat;
           bcast_valid = 1'b1;
           @(negedge clk);
@@ -384,11 +496,13 @@ module tb_kur_tse;
           int unsigned slot;
           int unsigned ctx;
           int unsigned cap;
+          int unsigned a_max;
+          logic [MaxBits*LlrW-1:0] la;
           logic [ZW-1:0] re;
           logic [ZW-1:0] im;
           tse_start_t next;
           next = '0;
-          void'($fscanf(fd_stim, "%d %d %d %d", seq, slot, ctx, cap));
+          void'($fscanf(fd_stim, "%d %d %d %d %d %h", seq, slot, ctx, cap, a_max, la));
           for (int k = 0; k < MaxLayers; k++) begin
             void'($fscanf(fd_stim, "%h %h", re, im));
             next.z[k].re = re;
@@ -398,7 +512,9 @@ module tb_kur_tse;
           next.slot = SlotW'(slot);
           next.ctx  = CtxW'(ctx);
           next.cap  = BudgetW'(cap);
-          read_expect(fd_exp, cap, CtxW'(ctx), abort_armed);
+          next.la = la;
+          next.a_max = LlrMagW'(a_max);
+          read_expect(fd_exp, cap, CtxW'(ctx), abort_armed, check_empty);
           if (abort_left != 0) abort_left--;
           // Random gap before the hand-off
           repeat ($urandom_range(2)) @(negedge clk);
@@ -437,6 +553,11 @@ module tb_kur_tse;
           $display("[%0d] %0d vectors handed off, %0d passed, %0d failed so far", cycle, vectors,
                    passed, failed);
         end
+        "L": begin
+          string label;
+          void'($fgets(label, fd_stim));
+          $display("[%0d] case%s", cycle, label.substr(0, label.len() - 2));
+        end
         "E": break;
         default: begin
           $display("FAIL unknown command %c", command);
@@ -448,6 +569,8 @@ module tb_kur_tse;
     if (outstanding != 0) failed += outstanding;
     $display("%0d aborted records checked, %0d of them before any leaf", aborted_records,
              aborted_without_leaf);
+    $display("%0d records with a priori LLRs, %0d empty records, %0d LLR mismatches",
+             prior_records, empty_records, llr_errors);
     $display("cover: %0d cycles with a record refused by the full FIFO, %0d ends held back",
              refused_cycles, waiting_ends);
     $display("cover: %0d of %0d starts waited in the hand-off register", waiting_starts, vectors);

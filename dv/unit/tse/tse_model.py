@@ -1,11 +1,35 @@
 #!/usr/bin/env python3
-"""Reference of the tuple search for the engine testbench, from doc/detection.rst."""
+"""Reference of the tuple search for the engine testbench, from the detection chapter."""
 
 import numpy as np
 
 PAM_OF_MOD = (2, 4, 8, 16)
 METRIC_INF = (1 << 40) - 1
+METRIC_BOUND = (1 << 39) + (1 << 30)
+PENALTY_MAX = (1 << 24) - 1
+DIFF_LIMIT = 1 << 25
 MAX_TUPLE = 16
+MAX_BITS = 64
+
+# Output modes of a job
+PLAIN = 0
+EXTRINSIC = 1
+POSTERIOR = 2
+
+
+def rnd(value, shift):
+    """Round half up by 2^shift, or shift left exactly for shift <= 0."""
+    if shift <= 0:
+        return value << -shift
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def llr_magnitude(llr):
+    return 127 if llr == -128 else abs(llr)
+
+
+def disagrees(llr, bit):
+    return (llr > 0 and bit == 1) or (llr < 0 and bit == 0)
 
 
 def gray(index):
@@ -76,9 +100,9 @@ class Level:
 
 
 class Staircase:
-    """Exact two-dimensional order of the children of one parent."""
+    """Exact two-dimensional order of the children of one parent, by distance alone."""
 
-    def __init__(self, level, parent_metric, a):
+    def __init__(self, level, parent_metric, a, penalty_i, penalty_q):
         self.level = level
         self.parent_metric = parent_metric
         size = level.size
@@ -88,6 +112,8 @@ class Staircase:
         self.order_q = one_dim_order(size, near_q, side_q)
         self.cost_i = [level.cost(a.real, k) for k in self.order_i]
         self.cost_q = [level.cost(a.imag, k) for k in self.order_q]
+        self.penalty_i = penalty_i
+        self.penalty_q = penalty_q
         self.pointers = [0] * size
         self.next = None
         self.choose()
@@ -108,10 +134,14 @@ class Staircase:
             self.next = None
         else:
             cost, row, col = best
-            self.next = (self.parent_metric + cost, row, self.order_i[row], self.order_q[col])
+            index_i = self.order_i[row]
+            index_q = self.order_q[col]
+            distance = self.parent_metric + cost
+            full = distance + self.penalty_i[index_i] + self.penalty_q[index_q]
+            self.next = (distance, row, index_i, index_q, full)
 
     def advance(self):
-        _, row, _, _ = self.next
+        row = self.next[1]
         self.pointers[row] += 1
         self.choose()
 
@@ -136,13 +166,15 @@ class Gauss:
 class Context:
     """Tree-order channel as the engine stores it, all integers."""
 
-    def __init__(self, mods, r_rows, e_raw, clip):
+    def __init__(self, mods, r_rows, e_raw, clip, perm=None, prior_w=0):
         self.layers = len(mods)
         self.mods = list(mods)
         self.r_rows = r_rows  # r_rows[k][l] = (re, im) of r_kl, l > k, diagonal at l = k
         self.levels = [Level(PAM_OF_MOD[mods[l]], r_rows[l][l][0], e_raw[l])
                        for l in range(self.layers)]
         self.clip = clip
+        self.perm = list(range(self.layers)) if perm is None else list(perm)
+        self.prior_w = prior_w
         self.bit_offset = []
         total = 0
         for l in range(self.layers):
@@ -150,14 +182,92 @@ class Context:
             total += 2 * pam_bits(self.levels[l].size)
         self.total_bits = total
 
+        # Byte of the a priori LLRs for each tree-order bit, from the original layer order
+        width = [0] * self.layers
+        for l in range(self.layers):
+            width[self.perm[l]] = 2 * pam_bits(self.levels[l].size)
+        start = [sum(width[:k]) for k in range(self.layers)]
+        self.la_byte = []
+        for l in range(self.layers):
+            for t in range(2 * pam_bits(self.levels[l].size)):
+                self.la_byte.append(start[self.perm[l]] + t)
+        assert sorted(self.la_byte) == list(range(total)), "layer order is not a permutation"
+
+
+class Prior:
+    """Penalties and widening of one vector in one output mode."""
+
+    def __init__(self, ctx, la=None, a_max=0, mode=PLAIN):
+        self.mode = mode
+        if mode == PLAIN or la is None:
+            la = [0] * MAX_BITS
+            a_max = 0
+        self.la = list(la)
+        self.a_max = a_max
+        self.tree_la = [la[ctx.la_byte[j]] for j in range(ctx.total_bits)]
+        weight = ctx.prior_w if mode != PLAIN else 0
+        self.penalty = [min(rnd(llr_magnitude(v) * weight, 8), PENALTY_MAX)
+                        for v in self.tree_la]
+        self.widening = min(rnd(a_max * weight, 8), PENALTY_MAX) if mode == EXTRINSIC else 0
+        assert all(p <= self.widening for p in self.penalty) or mode != EXTRINSIC, \
+            "widening below a penalty: a_max is not the largest magnitude"
+        self.clip = ctx.clip + self.widening
+        assert self.clip < DIFF_LIMIT
+
+        # Penalty of every index of every dimension: tables[l][d][k], d = 0 for I, 1 for Q
+        self.tables = []
+        for l in range(ctx.layers):
+            size = ctx.levels[l].size
+            bits = pam_bits(size)
+            dims = []
+            for d in range(2):
+                first = ctx.bit_offset[l] + d * bits
+                row = []
+                for k in range(size):
+                    code = index_bits(size, k)
+                    row.append(sum(self.penalty[first + b] for b in range(bits)
+                                   if disagrees(self.tree_la[first + b], code[b])))
+                dims.append(row)
+            self.tables.append(dims)
+
+
+def leaf_dimension(level, a, penalty):
+    """Nearest index, flipped index of every bit and leaf costs of one dimension."""
+    size = level.size
+    bits = pam_bits(size)
+    near, side = level.slice(a)
+    order = one_dim_order(size, near, side)
+    rank = [0] * size
+    for position, k in enumerate(order):
+        rank[k] = position
+    cost = [level.cost(a, k) + penalty[k] for k in range(size)]
+
+    def best(indices):
+        return min(indices, key=lambda k: (cost[k], rank[k]))
+
+    nearest = best(range(size))
+    flipped = []
+    for b in range(bits):
+        shift = bits - 1 - b
+        want = ((gray(nearest) >> shift) & 1) ^ 1
+        flipped.append(best([k for k in range(size) if (gray(k) >> shift) & 1 == want]))
+
+    # Without penalties this must be the plain leaf of the sequence tables
+    if not any(penalty):
+        assert nearest == near
+        assert flipped == [level.flipped(near, side, b) for b in range(bits)]
+    return nearest, flipped, cost
+
 
 class Search:
     """One path of the engine, step by step."""
 
-    def __init__(self, ctx, tuple_size, cap, z):
+    def __init__(self, ctx, tuple_size, cap, z, prior=None):
         self.ctx = ctx
         self.tuple_size = tuple_size
         self.cap = cap
+        self.prior = Prior(ctx) if prior is None else prior
+        self.clip = self.prior.clip
         layers = ctx.layers
         self.res = {layers: [Gauss(*z[k]) for k in range(layers)]}
         self.symbols = [None] * layers
@@ -168,6 +278,8 @@ class Search:
         self.counter = [None] * ctx.total_bits
         self.radius = METRIC_INF
         self.nodes = 0
+        self.skips = 0
+        self.peak = 0
         self.done = False
         self.trace = []
         if layers == 1:
@@ -175,8 +287,11 @@ class Search:
             self.nodes = 1
             self.done = True
         else:
-            self.stairs[layers - 1] = Staircase(ctx.levels[layers - 1], 0,
-                                                self.res[layers][layers - 1])
+            self.activate(layers - 1, 0, self.res[layers][layers - 1])
+
+    def activate(self, l, parent_metric, a):
+        tables = self.prior.tables[l]
+        self.stairs[l] = Staircase(self.ctx.levels[l], parent_metric, a, tables[0], tables[1])
 
     def column(self, k, l):
         re, im = self.ctx.r_rows[k][l]
@@ -202,16 +317,24 @@ class Search:
         start_counter = list(self.counter)
         l = chosen
         stair = self.stairs[l]
-        metric, _, index_i, index_q = stair.next
+        _, _, index_i, index_q, metric = stair.next
         size = stair.level.size
-        self.symbols[l] = (index_i, index_q)
         self.nodes += 1
-        self.trace.append((l, index_i, index_q, metric))
+        self.note(metric)
         stair.advance()
+
+        # Skip a child whose penalties put it outside the radius
+        if metric >= self.radius:
+            self.skips += 1
+            self.trace.append((l, index_i, index_q, metric, "skip"))
+            return True
+
+        self.symbols[l] = (index_i, index_q)
+        self.trace.append((l, index_i, index_q, metric, "visit"))
         x = Gauss(level_value(size, index_i), level_value(size, index_q))
         self.res[l] = [self.res[l + 1][k] - self.column(k, l) * x for k in range(l)]
         if l >= 2:
-            self.stairs[l - 1] = Staircase(self.ctx.levels[l - 1], metric, self.res[l][l - 1])
+            self.activate(l - 1, metric, self.res[l][l - 1])
             for k in range(1, l - 1):
                 self.stairs[k] = None
         else:
@@ -219,23 +342,23 @@ class Search:
         self.update_radius(start_metric, start_counter)
         return True
 
+    def note(self, metric):
+        assert metric < METRIC_BOUND, f"metric {metric} above its bound"
+        self.peak = max(self.peak, metric)
+
     def resolve_leaf(self, metric, a):
         ctx = self.ctx
         level = ctx.levels[0]
         size = level.size
         bits = pam_bits(size)
-        near_i, side_i = level.slice(a.real)
-        near_q, side_q = level.slice(a.imag)
-        cost_i = level.cost(a.real, near_i)
-        cost_q = level.cost(a.imag, near_q)
-        nearest_metric = metric + cost_i + cost_q
-        leaf_counter = []
-        for b in range(bits):
-            flip = level.flipped(near_i, side_i, b)
-            leaf_counter.append(metric + level.cost(a.real, flip) + cost_q)
-        for b in range(bits):
-            flip = level.flipped(near_q, side_q, b)
-            leaf_counter.append(metric + cost_i + level.cost(a.imag, flip))
+        tables = self.prior.tables[0]
+        near_i, flip_i, cost_i = leaf_dimension(level, a.real, tables[0])
+        near_q, flip_q, cost_q = leaf_dimension(level, a.imag, tables[1])
+        nearest_metric = metric + cost_i[near_i] + cost_q[near_q]
+        leaf_counter = [metric + cost_i[k] + cost_q[near_q] for k in flip_i]
+        leaf_counter += [metric + cost_i[near_i] + cost_q[k] for k in flip_q]
+        for value in [nearest_metric] + leaf_counter:
+            self.note(value)
         nearest_bits = symbol_bits(size, near_i, near_q)
         for l in range(1, ctx.layers):
             nearest_bits += symbol_bits(ctx.levels[l].size, *self.symbols[l])
@@ -265,10 +388,11 @@ class Search:
             self.tuple.sort()
 
     def update_radius(self, start_metric, start_counter):
-        clip = self.ctx.clip
+        clip = self.clip
+        widening = self.prior.widening
         inf = METRIC_INF
         r_clip = inf if self.hyp_metric is None else self.hyp_metric + clip
-        r_tuple = self.tuple[-1] if len(self.tuple) == self.tuple_size else inf
+        r_tuple = self.tuple[-1] + widening if len(self.tuple) == self.tuple_size else inf
         radius = min(r_tuple, r_clip)
         if self.tuple_size == MAX_TUPLE:
             if start_metric is None:
@@ -286,22 +410,68 @@ class Search:
         return self.record()
 
     def record(self):
-        """Bits of the result record: (hyp, has_counter, diff) lists and nodes."""
+        """Bits of the result record: (hyp, has_counter, diff) lists, nodes and the empty flag."""
         total = self.ctx.total_bits
         if self.hyp_metric is None:
-            return [0] * total, [1] * total, [0] * total, self.nodes
+            return [0] * total, [1] * total, [0] * total, self.nodes, 1
         hyp = list(self.hyp_bits)
         has = [0 if c is None else 1 for c in self.counter]
-        diff = [0 if c is None else min(c - self.hyp_metric, self.ctx.clip) for c in self.counter]
-        return hyp, has, diff, self.nodes
+        diff = [0 if c is None else min(c - self.hyp_metric, self.clip) for c in self.counter]
+        assert all(0 <= d < DIFF_LIMIT for d in diff)
+        return hyp, has, diff, self.nodes, 0
 
 
-def exhaustive(ctx, z):
-    """Fixed-point exhaustive ML metric, ML bits and per-bit counter minima.
+def scale_of(numerator, denominator):
+    """Mantissa and exponent of the positive scale numerator / denominator, s = m * 2^(e - 15)."""
+    exp = numerator.bit_length() - denominator.bit_length()
+    if (numerator << max(0, -exp)) < (denominator << max(0, exp)):
+        exp -= 1
+    # Now 2^exp <= s < 2^(exp + 1); round the mantissa half up
+    shift = 15 - exp
+    if shift >= 0:
+        mant = ((numerator << (shift + 1)) // denominator + 1) >> 1
+    else:
+        mant = ((numerator << 1) // (denominator << -shift) + 1) >> 1
+    if mant == 1 << 16:
+        mant = 1 << 15
+        exp += 1
+    return mant, max(-128, min(127, exp))
 
-    Leaves are enumerated root level first with Q fastest, and the ML leaf is
-    the first of least metric in that order.
+
+def soft_llr(hyp, has, diff, empty, llr, clip, mant, exp, mode):
+    """LLR of one record bit by the soft-output rule."""
+    if empty:
+        return 0
+    sign = 1 if hyp == 0 else -1
+    if not has:
+        return sign * clip
+    product = diff * mant
+    shift = exp - 31
+    if shift >= 0:
+        magnitude = product << shift
+    else:
+        magnitude = (product + (1 << (-shift - 1))) >> -shift
+    if mode == EXTRINSIC:
+        prior = -127 if llr == -128 else llr
+        return max(-clip, min(clip, sign * magnitude - prior))
+    return sign * min(clip, magnitude)
+
+
+def record_llrs(record, tree_la, clip, mant, exp, mode):
+    hyp, has, diff, _, empty = record
+    return [soft_llr(hyp[j], has[j], diff[j], empty, tree_la[j], clip, mant, exp, mode)
+            for j in range(len(hyp))]
+
+
+def exhaustive(ctx, z, prior=None):
+    """Fixed-point exhaustive MAP metric, MAP bits and per-bit counter minima.
+
+    Leaf metrics are full metrics, with the penalties of the prior. Leaves
+    are enumerated root level first with Q fastest, and the MAP leaf is the
+    first of least metric in that order.
     """
+    if prior is None:
+        prior = Prior(ctx)
     layers = ctx.layers
     metric = np.zeros(1, dtype=np.int64)
     res_re = np.array([[z[k][0] for k in range(layers)]], dtype=np.int64)
@@ -318,8 +488,8 @@ def exhaustive(ctx, z):
             d = a[:, None] - level.diag * values[None, :]
             return (d * d + offset[None, :]) >> 16
 
-        cost_i = costs(res_re[:, l])
-        cost_q = costs(res_im[:, l])
+        cost_i = costs(res_re[:, l]) + np.array(prior.tables[l][0], dtype=np.int64)[None, :]
+        cost_q = costs(res_im[:, l]) + np.array(prior.tables[l][1], dtype=np.int64)[None, :]
         count = metric.shape[0]
         metric = (metric[:, None, None] + (cost_i[:, :, None] + cost_q[:, None, :])).reshape(-1)
         x_re = np.tile(np.repeat(values, size), count)
