@@ -587,14 +587,14 @@ class Generator:
               flush=True)
 
     def handoff_case(self, label, mods, tuple_size, mode, count):
-        """Vectors back to back whose searches all reach a small cap.
+        """Vectors back to back whose searches all end at a small cap.
 
         Each start then arrives while a path takes its last step, and
         consecutive vectors carry LLRs of opposite sign, so that a penalty
         taken from the wrong vector changes the record.
         """
         self.writer.label(f"{label}: mods {mods} T {tuple_size} {MODE_NAMES[mode]}")
-        ctx, sigma = self.prior_context(mods, noise=0.3)
+        ctx, sigma = self.prior_context(mods, noise=0.4, llr_scale=2.0)
         self.announce(ctx, tuple_size, mode)
         layers = len(mods)
         previous = None
@@ -607,10 +607,13 @@ class Generator:
                           for i in range(tm.MAX_BITS)]
                     a_max = max(tm.llr_magnitude(x) for x in la)
                 prior = tm.Prior(ctx, la, a_max, mode)
-                if run_search(ctx, tuple_size, cap, z, prior)[0].nodes == cap:
+                # Lower the cap to a search that completes early, so that it still ends at its cap
+                nodes = run_search(ctx, tuple_size, cap, z, prior)[0].nodes
+                if nodes >= layers:
+                    cap = nodes
                     break
             else:
-                raise RuntimeError(f"{label}: no vector reaches cap {cap}")
+                raise RuntimeError(f"{label}: no search reaches {layers} nodes")
             previous = la
             self.vector(ctx, z, tuple_size, cap, f"{label} vector {v}", prior=prior)
         self.next_context_slot()
