@@ -586,16 +586,23 @@ class Generator:
         print(f"{label}: mods {mods} T {tuple_size} {MODE_NAMES[mode]} weights {weights} done",
               flush=True)
 
-    def handoff_case(self, label, mods, tuple_size, mode, count):
+    def handoff_case(self, label, mods, tuple_size, mode, count, hold=None):
         """Vectors back to back whose searches all end at a small cap.
 
         Each start then arrives while a path takes its last step, and
         consecutive vectors carry LLRs of opposite sign, so that a penalty
-        taken from the wrong vector changes the record.
+        taken from the wrong vector changes the record. hold is (held, open,
+        minimum): the result port is held as in the wait cases, so that
+        starts with their LLRs wait in the hand-off register.
         """
         self.writer.label(f"{label}: mods {mods} T {tuple_size} {MODE_NAMES[mode]}")
         ctx, sigma = self.prior_context(mods, noise=0.4, llr_scale=2.0)
         self.announce(ctx, tuple_size, mode)
+        if hold is not None:
+            held, open_cycles, minimum = hold
+            assert math.gcd(held + open_cycles, PATHS) == 1
+            self.writer.expect_waiting(minimum)
+            self.writer.hold(held, open_cycles)
         layers = len(mods)
         previous = None
         for v in range(count):
@@ -717,6 +724,7 @@ class Generator:
         self.handoff_case("hand-off case 0", [2, 2, 2, 2], 16, tm.EXTRINSIC, 60)
         self.handoff_case("hand-off case 1", [0, 3, 1], 4, tm.POSTERIOR, 60)
         self.handoff_case("hand-off case 2", [1, 1], 1, tm.EXTRINSIC, 60)
+        self.handoff_case("hand-off case 3", [1] * 4, 16, tm.EXTRINSIC, 200, hold=(35, 2, 20))
 
         # Aborts before any leaf, after the first leaves, with the port stalled, and of a plain job
         for number, (mods, tuple_size, mode, delay, stall) in enumerate([
