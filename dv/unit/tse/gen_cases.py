@@ -737,8 +737,8 @@ class Generator:
             self.prior_abort_case(f"prior abort case {number}", mods, tuple_size, mode, delay,
                                   stall)
 
-        # Largest weight with every penalty saturated, and the weights at which a magnitude of
-        # 127 gives exactly the largest penalty and one more
+        # Largest weight, with the largest penalties and a saturated widening, and the
+        # weights at which a magnitude of 127 gives exactly the largest widening and one more
         boundary = ((1 << 24) - 1 << 8) // 127
         for number, (mods, mode, prior_w) in enumerate([
                 ([3, 3, 3, 3], tm.EXTRINSIC, (1 << 32) - 1),

@@ -5,8 +5,9 @@ import numpy as np
 
 PAM_OF_MOD = (2, 4, 8, 16)
 METRIC_INF = (1 << 40) - 1
-METRIC_BOUND = (1 << 39) + (1 << 30)
-PENALTY_MAX = (1 << 24) - 1
+METRIC_BOUND = (1 << 39) + (1 << 37)
+PENALTY_BOUND = 1 << 31
+WIDENING_MAX = (1 << 24) - 1
 DIFF_LIMIT = 1 << 25
 MAX_TUPLE = 16
 MAX_BITS = 64
@@ -206,11 +207,11 @@ class Prior:
         self.a_max = a_max
         self.tree_la = [la[ctx.la_byte[j]] for j in range(ctx.total_bits)]
         weight = ctx.prior_w if mode != PLAIN else 0
-        self.penalty = [min(rnd(llr_magnitude(v) * weight, 8), PENALTY_MAX)
-                        for v in self.tree_la]
-        self.widening = min(rnd(a_max * weight, 8), PENALTY_MAX) if mode == EXTRINSIC else 0
-        assert all(p <= self.widening for p in self.penalty) or mode != EXTRINSIC, \
-            "widening below a penalty: a_max is not the largest magnitude"
+        self.penalty = [rnd(llr_magnitude(v) * weight, 8) for v in self.tree_la]
+        assert all(p < PENALTY_BOUND for p in self.penalty)
+        self.widening = min(rnd(a_max * weight, 8), WIDENING_MAX) if mode == EXTRINSIC else 0
+        assert (all(p <= self.widening for p in self.penalty) or mode != EXTRINSIC
+                or self.widening == WIDENING_MAX), "widening below a penalty: a_max is not the largest magnitude"
         self.clip = ctx.clip + self.widening
         assert self.clip < DIFF_LIMIT
 
