@@ -1,16 +1,20 @@
-// AXI4-Stream ingress source model
+// AXI4-Stream source model
 
 module kur_axis_source
   import kur_pkg::*;
   import kur_tb_pkg::*;
 #(
-    parameter type ingress_req_t = kur_pkg::ingress_req_t,
-    parameter type ingress_rsp_t = kur_pkg::ingress_rsp_t
+    parameter type axis_req_t = kur_pkg::ingress_req_t,
+    parameter type axis_rsp_t = kur_pkg::ingress_rsp_t,
+    parameter int unsigned DataW = IngressDataW,
+    parameter string Name = "source",
+    parameter string Port = "s_axis",
+    parameter int unsigned RandomStream = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
-    output ingress_req_t axis_req_o,
-    input ingress_rsp_t axis_rsp_i
+    output axis_req_t axis_req_o,
+    input axis_rsp_t axis_rsp_i
 );
 
   typedef enum {
@@ -24,7 +28,7 @@ module kur_axis_source
     int unsigned cycles;
     ingress_user_t user;
     logic last;
-    logic [IngressDataW-1:0] data;
+    logic [DataW-1:0] data;
   } item_t;
 
   // Beats and settings
@@ -37,6 +41,7 @@ module kur_axis_source
 
   // Tallies for rate checks and cover points
   int unsigned beats_sent = 0;
+  int unsigned beats_since_reset = 0;
   int unsigned total_beats = 0;
   bit beat_seen = 0;
   longint unsigned first_beat_cycle = 0;
@@ -48,7 +53,7 @@ module kur_axis_source
   int unsigned dropped_beats = 0;
 
   function automatic void configure(longint unsigned seed, int unsigned percent);
-    random_state = seed_state(seed, 2);
+    random_state = seed_state(seed, RandomStream);
     gap_percent  = percent > 100 ? 100 : percent;
   endfunction
 
@@ -67,7 +72,7 @@ module kur_axis_source
       if (word == "gap") begin
         item.kind = ItemGap;
         if (word_count(lines[i]) != 2 || $sscanf(lines[i], "gap %d", item.cycles) != 1)
-          check_failed("source", $sformatf("%s: cannot parse '%s'", path, lines[i]));
+          check_failed(Name, $sformatf("%s: cannot parse '%s'", path, lines[i]));
       end else if (word == "reset") begin
         item.kind = ItemResetMark;
       end else begin
@@ -79,12 +84,12 @@ module kur_axis_source
                 lines[i], 1
             ) != 1 || word_length(
                 lines[i], 2
-            ) != IngressDataW / 4 || !is_hex_word(
+            ) != DataW / 4 || !is_hex_word(
                 lines[i], 2
             ) || $sscanf(
                 lines[i], "%h %h %h", user, item.last, item.data
             ) != 3)
-          check_failed("source", $sformatf("%s: cannot parse '%s'", path, lines[i]));
+          check_failed(Name, $sformatf("%s: cannot parse '%s'", path, lines[i]));
         item.user = user;
         total_beats++;
       end
@@ -121,7 +126,7 @@ module kur_axis_source
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
-    ingress_req_t request;
+    axis_req_t request;
     bit accepted;
 
     if (!rst_ni) begin
@@ -130,6 +135,7 @@ module kur_axis_source
       if (started) skip_after_reset();
       started  = 0;
       gap_left = 0;
+      beats_since_reset = 0;
       axis_req_o <= '0;
     end else begin
       request  = axis_req_o;
@@ -142,6 +148,7 @@ module kur_axis_source
         last_beat_cycle = cycle;
         if (axis_req_o.tuser.start) start_markers++;
         beats_sent++;
+        beats_since_reset++;
         position++;
       end else if (axis_req_o.tvalid) begin
         stalls++;
@@ -174,17 +181,24 @@ module kur_axis_source
     end
   end
 
-  // Protocol assertions on the block
+  // Protocol assertions on the block. The block leaves reset on the second
+  // rising edge after rst_ni rises, so the first edge after the release must
+  // still see tready low.
 `ifndef SYNTHESIS
+  int unsigned edges_since_release = 0;
+
   always @(posedge clk_i) begin
     if (!rst_ni && reset_checks_armed && axis_rsp_i.tready !== 1'b0)
-      check_failed("source", $sformatf("s_axis tready is %b while rst_ni is low", axis_rsp_i.tready
-                   ));
+      check_failed(Name, $sformatf("%s tready is %b while rst_ni is low", Port, axis_rsp_i.tready));
+    if (rst_ni && reset_checks_armed && edges_since_release == 0 && axis_rsp_i.tready !== 1'b0)
+      check_failed(Name, $sformatf(
+                   "%s tready is %b in the first cycle after reset", Port, axis_rsp_i.tready));
+    edges_since_release <= rst_ni ? edges_since_release + 1 : 0;
   end
 
   ReadyKnown :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(axis_rsp_i.tready))
-  else check_failed("source", "s_axis tready unknown");
+  else check_failed(Name, $sformatf("%s tready unknown", Port));
 
   Backpressure :
   cover property (@(posedge clk_i) disable iff (!rst_ni) axis_req_o.tvalid && !axis_rsp_i.tready);

@@ -21,6 +21,8 @@ module kur_tb;
   axi_rsp_t axi_rsp;
   ingress_req_t ingress_req;
   ingress_rsp_t ingress_rsp;
+  prior_req_t prior_req;
+  prior_rsp_t prior_rsp;
   egress_req_t egress_req;
   egress_rsp_t egress_rsp;
   logic irq;
@@ -63,6 +65,8 @@ module kur_tb;
       .m_axi_rsp_i(axi_rsp),
       .s_axis_req_i(ingress_req),
       .s_axis_rsp_o(ingress_rsp),
+      .s_axis_prior_req_i(prior_req),
+      .s_axis_prior_rsp_o(prior_rsp),
       .m_axis_req_o(egress_req),
       .m_axis_rsp_i(egress_rsp),
       .irq_o(irq)
@@ -77,6 +81,8 @@ module kur_tb;
       .m_axi_rsp_i(axi_rsp),
       .s_axis_req_i(ingress_req),
       .s_axis_rsp_o(ingress_rsp),
+      .s_axis_prior_req_i(prior_req),
+      .s_axis_prior_rsp_o(prior_rsp),
       .m_axis_req_o(egress_req),
       .m_axis_rsp_i(egress_rsp),
       .irq_o(irq)
@@ -236,6 +242,20 @@ module kur_tb;
       .axis_rsp_i(ingress_rsp)
   );
 
+  kur_axis_source #(
+      .axis_req_t(prior_req_t),
+      .axis_rsp_t(prior_rsp_t),
+      .DataW(PriorDataW),
+      .Name("prior source"),
+      .Port("s_axis_prior"),
+      .RandomStream(5)
+  ) prior_source (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .axis_req_o(prior_req),
+      .axis_rsp_i(prior_rsp)
+  );
+
   kur_axis_sink sink (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -287,6 +307,7 @@ module kur_tb;
     int unsigned write_min = 1;
     int unsigned write_max = 1;
     int unsigned gap_percent = 0;
+    int unsigned prior_gap_percent = 0;
     int unsigned stall_percent = 0;
     int unsigned axi_stall_percent = 0;
     bit parsed;
@@ -307,6 +328,9 @@ module kur_tb;
             word_count(lines[i]) == 3;
         "ingress_gap_pct":
         parsed = $sscanf(lines[i], "ingress_gap_pct %d", gap_percent) == 1 &&
+            word_count(lines[i]) == 2;
+        "prior_gap_pct":
+        parsed = $sscanf(lines[i], "prior_gap_pct %d", prior_gap_percent) == 1 &&
             word_count(lines[i]) == 2;
         "egress_stall_pct":
         parsed = $sscanf(lines[i], "egress_stall_pct %d", stall_percent) == 1 &&
@@ -334,7 +358,7 @@ module kur_tb;
     if ($value$plusargs("seed=%d", seed_override)) seed = seed_override;
     case_seed = seed;
     note("tb", $sformatf(
-         "seed %0d, read latency %0d..%0d, write latency %0d..%0d, AXI ready stalls %0d%%, ingress gaps %0d%%, egress stalls %0d%%, timeout %0d cycles",
+         "seed %0d, read latency %0d..%0d, write latency %0d..%0d, AXI ready stalls %0d%%, ingress gaps %0d%%, prior gaps %0d%%, egress stalls %0d%%, timeout %0d cycles",
          seed,
          read_min,
          read_max,
@@ -342,12 +366,14 @@ module kur_tb;
          write_max,
          axi_stall_percent,
          gap_percent,
+         prior_gap_percent,
          stall_percent,
          timeout_cycles
          ));
     axi_memory.configure(seed, read_min, read_max, write_min, write_max);
     axi_memory.set_ready_stalls(axi_stall_percent);
     source.configure(seed, gap_percent);
+    prior_source.configure(seed, prior_gap_percent);
     sink.configure(seed, stall_percent);
   endtask
 
@@ -359,6 +385,8 @@ module kur_tb;
     note("tb", count < 0 ? "no axi_errors.txt" : $sformatf("axi_errors.txt: %0d ranges", count));
     count = source.load(case_path(folder, "ingress.txt"));
     note("tb", count < 0 ? "no ingress.txt" : $sformatf("ingress.txt: %0d beats", count));
+    count = prior_source.load(case_path(folder, "prior.txt"));
+    note("tb", count < 0 ? "no prior.txt" : $sformatf("prior.txt: %0d beats", count));
     count = sink.load(case_path(folder, "egress.txt"));
     note("tb", count < 0 ? "no egress.txt, no egress beat expected" : $sformatf(
          "egress.txt: %0d beats", count));
@@ -479,6 +507,41 @@ module kur_tb;
                      ));
       @(posedge clk);
     end
+    check_passed();
+  endtask
+
+  // Prior beats accepted since the last reset, waited for or checked exactly
+  task automatic command_wait_prior(string line);
+    int unsigned beats;
+    longint unsigned limit;
+    longint unsigned start;
+    if (word_count(line) != 3 || $sscanf(line, "wait_prior %d %d", beats, limit) != 2)
+      bad_command(line);
+    start = cycle;
+    while (prior_source.beats_since_reset < beats) begin
+      if (cycle - start >= limit)
+        check_failed("prior source", $sformatf(
+                     "wait_prior: %0d of %0d beats accepted since the last reset after %0d cycles",
+                     prior_source.beats_since_reset,
+                     beats,
+                     limit
+                     ));
+      @(posedge clk);
+    end
+    check_passed();
+  endtask
+
+  task automatic command_check_prior(string line);
+    int unsigned beats;
+    if (word_count(line) != 2 || $sscanf(line, "check_prior %d", beats) != 1) bad_command(line);
+    note("prior source", $sformatf(
+         "%0d beats accepted since the last reset, %0d expected", prior_source.beats_since_reset, beats));
+    if (prior_source.beats_since_reset != beats)
+      check_failed("prior source", $sformatf(
+                   "check_prior: %0d beats accepted since the last reset, expected exactly %0d",
+                   prior_source.beats_since_reset,
+                   beats
+                   ));
     check_passed();
   endtask
 
@@ -688,12 +751,16 @@ module kur_tb;
     $display("cover: ingress beats %0d of %0d, idles %0d, stalls %0d, start markers %0d",
              source.beats_sent, source.total_beats, source.random_idles, source.stalls,
              source.start_markers);
+    $display("cover: prior beats %0d of %0d, idles %0d, stalls %0d, start markers %0d",
+             prior_source.beats_sent, prior_source.total_beats, prior_source.random_idles,
+             prior_source.stalls, prior_source.start_markers);
     $display("cover: egress beats %0d, frames %0d, error beats %0d, partial keep %0d, any %0d",
              sink.beats_seen, sink.frames, sink.error_beats, sink.partial_keeps, sink.any_beats);
     $display("cover: egress stalls %0d, interrupts %0d, resets %0d", sink.stalls, irq_edges,
              resets);
-    $display("cover: resets in traffic: axi %0d, ingress %0d, egress %0d",
-             axi_memory.resets_in_traffic, source.resets_in_traffic, sink.resets_in_traffic);
+    $display("cover: resets in traffic: axi %0d, ingress %0d, prior %0d, egress %0d",
+             axi_memory.resets_in_traffic, source.resets_in_traffic, prior_source.resets_in_traffic,
+             sink.resets_in_traffic);
     $display("cover: result path closed %0d cycles, %0d with a record waiting",
              result_closed_cycles, result_closed_waiting);
     $display("cover: engine starts waiting on a refused record %0d", waiting_starts);
@@ -738,6 +805,12 @@ module kur_tb;
            "%0d of %0d ingress beats were not taken",
            source.total_beats - source.beats_sent,
            source.total_beats
+           ));
+    if (!prior_source.finished())
+      note("prior source", $sformatf(
+           "%0d of %0d prior beats were not taken",
+           prior_source.total_beats - prior_source.beats_sent,
+           prior_source.total_beats
            ));
     print_cover();
     note("tb", $sformatf("case %s done", case_name));
@@ -810,6 +883,9 @@ module kur_tb;
         "result_stall": command_result_stall(lines[i]);
         "reset": command_reset(lines[i]);
         "stream_start": source.start();
+        "prior_start": prior_source.start();
+        "wait_prior": command_wait_prior(lines[i]);
+        "check_prior": command_check_prior(lines[i]);
         "drain": command_drain(lines[i]);
         "check_memory": command_check_memory();
         "check_frame": command_check_frame(lines[i]);

@@ -2,7 +2,7 @@
 
 // Testbench helper only. It has the ports of kur_top and a behavior simple
 // enough to predict without the reference model: an APB register file, a
-// memory-to-memory copy over AXI and a stream loopback.
+// memory-to-memory copy over AXI and a loopback of either input stream.
 module kur_tb_stub_top
   import kur_pkg::*;
 #(
@@ -13,6 +13,8 @@ module kur_tb_stub_top
     parameter type axi_rsp_t = kur_pkg::axi_rsp_t,
     parameter type ingress_req_t = kur_pkg::ingress_req_t,
     parameter type ingress_rsp_t = kur_pkg::ingress_rsp_t,
+    parameter type prior_req_t = kur_pkg::prior_req_t,
+    parameter type prior_rsp_t = kur_pkg::prior_rsp_t,
     parameter type egress_req_t = kur_pkg::egress_req_t,
     parameter type egress_rsp_t = kur_pkg::egress_rsp_t
 ) (
@@ -24,6 +26,8 @@ module kur_tb_stub_top
     input axi_rsp_t m_axi_rsp_i,
     input ingress_req_t s_axis_req_i,
     output ingress_rsp_t s_axis_rsp_o,
+    input prior_req_t s_axis_prior_req_i,
+    output prior_rsp_t s_axis_prior_rsp_o,
     output egress_req_t m_axis_req_o,
     input egress_rsp_t m_axis_rsp_i,
     output logic irq_o
@@ -32,7 +36,7 @@ module kur_tb_stub_top
   localparam int unsigned ScratchWords = 16;
   localparam int unsigned BurstBeats = 4;
   localparam int unsigned WordBytes = AxiDataW / 8;
-  localparam int unsigned LoopbackDepth = 4;
+  localparam int unsigned LoopbackDepth = 8;
 
   localparam logic [ApbAddrW-1:0] StatusAddress = 12'h040;
   localparam logic [ApbAddrW-1:0] ControlAddress = 12'h044;
@@ -41,6 +45,7 @@ module kur_tb_stub_top
   localparam logic [ApbAddrW-1:0] TargetLowAddress = 12'h050;
   localparam logic [ApbAddrW-1:0] TargetHighAddress = 12'h054;
   localparam logic [ApbAddrW-1:0] CountAddress = 12'h058;
+  localparam logic [ApbAddrW-1:0] LoopSelectAddress = 12'h05c;
   localparam logic [ApbAddrW-1:0] ErrorAddress = 12'h800;
 
   typedef struct {
@@ -91,9 +96,16 @@ module kur_tb_stub_top
   int unsigned address_delay;
   int unsigned cycle_count;
 
-  // Loopback state
-  ingress_req_t loopback[$];
-  bit second_half;
+  // Loopback state: egress beats waiting, and the port looped back (1 for
+  // the prior port)
+  egress_req_t loopback[$];
+  logic loop_prior;
+  logic prior_ready_q;
+
+  // Planted faults 11 and 12 raise the prior tready in reset and in the
+  // first cycle after it
+  assign s_axis_prior_rsp_o.tready = prior_ready_q || (fault == 11 && !rst_ni) ||
+      (fault == 12 && rst_ni && !reset_sync[0]);
 
   assign irq_o = (fault == 9 && !rst_ni) || (active && status[0]);
 
@@ -127,6 +139,7 @@ module kur_tb_stub_top
       s_apb_rsp_o  <= '0;
       m_axi_req_o  <= '0;
       s_axis_rsp_o <= '0;
+      prior_ready_q <= 1'b0;
       m_axis_req_o <= '0;
       if (fault == 3 && !rst_ni) s_apb_rsp_o.pready <= 1'b1;
       if (fault == 5 && !rst_ni) m_axis_req_o.tvalid <= 1'b1;
@@ -149,7 +162,7 @@ module kur_tb_stub_top
       address_delay = 0;
       cycle_count = 0;
       loopback.delete();
-      second_half = 0;
+      loop_prior <= 1'b0;
     end else begin
       apb_response = '0;
       axi_request = m_axi_req_o;
@@ -168,6 +181,7 @@ module kur_tb_stub_top
             TargetLowAddress: target_address[31:0] <= s_apb_req_i.pwdata;
             TargetHighAddress: target_address[63:32] <= s_apb_req_i.pwdata;
             CountAddress: count <= s_apb_req_i.pwdata;
+            LoopSelectAddress: loop_prior <= s_apb_req_i.pwdata[0];
             ControlAddress: begin
               if (s_apb_req_i.pwdata[0] && reads_left == 0 && responses_left == 0 && count != 0)
               begin
@@ -197,6 +211,7 @@ module kur_tb_stub_top
             TargetLowAddress: apb_response.prdata = target_address[31:0];
             TargetHighAddress: apb_response.prdata = target_address[63:32];
             CountAddress: apb_response.prdata = count;
+            LoopSelectAddress: apb_response.prdata = 32'(loop_prior);
             default: ;
           endcase
         end else begin
@@ -288,31 +303,45 @@ module kur_tb_stub_top
         axi_request.w.data[0] = !axi_request.w.data[0];
       m_axi_req_o <= axi_request;
 
-      // Stream loopback: each ingress beat leaves as two egress beats
-      if (s_axis_req_i.tvalid && s_axis_rsp_o.tready) loopback.push_back(s_axis_req_i);
-      if (m_axis_req_o.tvalid && m_axis_rsp_i.tready) begin
-        egress_request.tvalid = 1'b0;
-        if (second_half) void'(loopback.pop_front());
-        second_half = !second_half;
-      end
-      if (!egress_request.tvalid && loopback.size() != 0) begin
+      // Stream loopback: an ingress beat leaves as two egress beats, a prior
+      // beat as one, after a beat with its marker tag if it has a marker
+      if (s_axis_req_i.tvalid && s_axis_rsp_o.tready) begin
+        egress_request = '0;
         egress_request.tvalid = 1'b1;
-        if (!second_half) begin
-          egress_request.tdata = loopback[0].tdata[255:0];
-          egress_request.tuser = loopback[0].tuser.start;
-          egress_request.tlast = 1'b0;
-          egress_request.tkeep = '1;
-        end else begin
-          egress_request.tdata = loopback[0].tdata[511:256];
-          egress_request.tuser = 1'b0;
-          egress_request.tlast = loopback[0].tlast;
-          egress_request.tkeep = loopback[0].tlast ? 32'h0000_ffff : '1;
-        end
+        egress_request.tdata = s_axis_req_i.tdata[255:0];
+        egress_request.tuser = s_axis_req_i.tuser.start;
+        egress_request.tkeep = '1;
+        loopback.push_back(egress_request);
+        egress_request.tdata = s_axis_req_i.tdata[511:256];
+        egress_request.tuser = 1'b0;
+        egress_request.tlast = s_axis_req_i.tlast;
+        egress_request.tkeep = s_axis_req_i.tlast ? 32'h0000_ffff : '1;
+        loopback.push_back(egress_request);
       end
+      if (s_axis_prior_req_i.tvalid && s_axis_prior_rsp_o.tready) begin
+        egress_request = '0;
+        egress_request.tvalid = 1'b1;
+        egress_request.tkeep = '1;
+        if (s_axis_prior_req_i.tuser.start) begin
+          egress_request.tdata = EgressDataW'(s_axis_prior_req_i.tuser.tag);
+          egress_request.tuser = 1'b1;
+          loopback.push_back(egress_request);
+          egress_request.tuser = 1'b0;
+        end
+        egress_request.tdata = s_axis_prior_req_i.tdata;
+        egress_request.tlast = s_axis_prior_req_i.tlast;
+        loopback.push_back(egress_request);
+      end
+      egress_request = m_axis_req_o;
+      if (m_axis_req_o.tvalid && m_axis_rsp_i.tready) egress_request.tvalid = 1'b0;
+      if (!egress_request.tvalid && loopback.size() != 0) egress_request = loopback.pop_front();
       if (fault == 1 && egress_request.tvalid && !m_axis_rsp_i.tready)
         egress_request.tdata[0] = !egress_request.tdata[0];
       m_axis_req_o <= egress_request;
-      s_axis_rsp_o.tready <= loopback.size() + 1 < LoopbackDepth;
+
+      // Only the selected port may send, and only with room for its beats
+      s_axis_rsp_o.tready <= !loop_prior && loopback.size() + 4 <= LoopbackDepth;
+      prior_ready_q <= loop_prior && loopback.size() + 3 <= LoopbackDepth;
     end
   end
 

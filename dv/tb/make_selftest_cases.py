@@ -3,8 +3,11 @@
 
 The stand-in block (kur_tb_stub_top) copies memory words over AXI when its
 control register is written and loops every 512-bit ingress beat back as two
-256-bit egress beats. The expected files below follow from that behavior
-alone. Cases whose name starts with fail_ must make the testbench fail.
+256-bit egress beats, or, once its loop select register is set, every
+256-bit a priori beat as one egress beat, after a beat with the marker tag
+when it carries a start marker.
+The expected files below follow from that behavior alone. Cases whose name
+starts with fail_ must make the testbench fail.
 """
 
 import argparse
@@ -18,6 +21,7 @@ SOURCE_HIGH = 0x04C
 TARGET_LOW = 0x050
 TARGET_HIGH = 0x054
 COUNT = 0x058
+LOOP_SELECT = 0x05C
 WORD_BYTES = 32
 MASK256 = (1 << 256) - 1
 
@@ -27,12 +31,13 @@ class Case:
         self.name = name
         self.rng = random.Random(seed)
         self.config = [f"seed {seed}", "rd_latency 1 24", "wr_latency 1 12",
-                       "ingress_gap_pct 25", "egress_stall_pct 35",
+                       "ingress_gap_pct 25", "prior_gap_pct 30", "egress_stall_pct 35",
                        "timeout_cycles 200000"]
         self.memory = {}
         self.errors = []
         self.script = []
         self.ingress = []
+        self.prior = []
         self.egress = []
         self.expect = []
         self.notes = []
@@ -75,6 +80,20 @@ class Case:
             keep = 0x0000FFFF if last else 0xFFFFFFFF
             self.egress.append(f"0 {int(last)} {keep:08x} {high:064x}")
 
+    def prior_frame(self, tag, beats, gap_every=0):
+        """One a priori frame and the egress beats the loopback makes of it."""
+        for index in range(beats):
+            data = self.rng.getrandbits(256)
+            start = index == 0
+            last = index == beats - 1
+            user = (0x100 | (tag & 0xFF)) if start else 0
+            self.prior.append(f"{user:03x} {int(last)} {data:064x}")
+            if gap_every and index % gap_every == gap_every - 1:
+                self.prior.append(f"gap {self.rng.randint(1, 30)}")
+            if start:
+                self.egress.append(f"1 0 ffffffff {tag & 0xFF:064x}")
+            self.egress.append(f"0 {int(last)} ffffffff {data:064x}")
+
     def write(self, root):
         folder = os.path.join(root, self.name)
         os.makedirs(folder, exist_ok=True)
@@ -89,6 +108,7 @@ class Case:
         put("axi_errors.txt", ["# kind low high resp"] + self.errors)
         put("script.txt", self.script)
         put("ingress.txt", self.ingress)
+        put("prior.txt", self.prior)
         put("egress.txt", self.egress)
         put("expect_memory.txt", [f"{a:016x} {d:064x} {m:064x}" for a, d, m in self.expect])
         put("notes.txt", self.notes)
@@ -265,12 +285,72 @@ def fail_parse(root):
     case.write(root)
 
 
+def prior(root):
+    case = Case("prior", 24)
+    case.notes.append("An ingress frame while the a priori port is closed, then a priori frames "
+                      "with gaps once the loop select register opens it.")
+    case.frame(3, 10)
+    ingress_beats = len(case.egress)
+    case.prior_frame(0x40, 9, gap_every=4)
+    case.prior_frame(0xC1, 1)
+    case.prior_frame(0x02, 30, gap_every=11)
+    prior_beats = len(case.prior) - sum(line.startswith("gap") for line in case.prior)
+    case.script += ["stream_start", "prior_start", f"wait_egress {ingress_beats} 20000", "wait 100",
+                    "check_prior 0", f"write {LOOP_SELECT:03x} 00000001",
+                    f"read {LOOP_SELECT:03x} 00000001 ffffffff", "wait_prior 5 5000", "drain 20000",
+                    f"check_prior {prior_beats}", "wait 50", "end"]
+    case.write(root)
+
+
+def prior_reset(root):
+    case = Case("prior_reset", 25)
+    case.notes.append("Reset in the middle of an a priori frame, then the next frame offered from "
+                      "the first cycle after reset while the port is still closed.")
+    case.prior_frame(0x11, 60)
+    case.prior.append("reset")
+    case.egress.append("reset")
+    case.prior_frame(0x12, 12, gap_every=5)
+    case.script += [f"write {LOOP_SELECT:03x} 00000001", "prior_start", "wait_prior 12 5000",
+                    "reset 3", "prior_start", "wait 30", "check_prior 0",
+                    f"write {LOOP_SELECT:03x} 00000001", "drain 20000", "check_prior 12", "end"]
+    case.write(root)
+
+
+def fail_prior_data(root):
+    case = Case("fail_prior_data", 26)
+    case.notes.append("Must fail: one byte of a looped-back a priori beat differs.")
+    case.prior_frame(0x21, 5)
+    line = case.egress[3].split()
+    data = int(line[3], 16) ^ (1 << 250)
+    case.egress[3] = f"{line[0]} {line[1]} {line[2]} {data:064x}"
+    case.script += [f"write {LOOP_SELECT:03x} 00000001", "prior_start", "drain 20000", "end"]
+    case.write(root)
+
+
+def fail_prior_count(root):
+    case = Case("fail_prior_count", 27)
+    case.notes.append("Must fail: check_prior expects one beat more than the source sent.")
+    case.prior_frame(0x22, 5)
+    case.script += [f"write {LOOP_SELECT:03x} 00000001", "prior_start", "drain 20000", "check_prior 6",
+                    "end"]
+    case.write(root)
+
+
+def fail_prior_parse(root):
+    case = Case("fail_prior_parse", 28)
+    case.notes.append("Must fail: an a priori beat with the 128 data digits of an ingress beat.")
+    case.prior.append("100 1 " + "0" * 128)
+    case.script += ["end"]
+    case.write(root)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--out", default="build/tb/selftest")
     root = parser.parse_args().out
-    for make in (basic, errors, reset, wildcard, frames, fail_data, fail_memory, fail_watchdog,
-                 fail_drain, fail_rate, fail_parse, fail_frame_code, fail_frame_short):
+    for make in (basic, errors, reset, wildcard, frames, prior, prior_reset, fail_data, fail_memory,
+                 fail_watchdog, fail_drain, fail_rate, fail_parse, fail_frame_code, fail_frame_short,
+                 fail_prior_data, fail_prior_count, fail_prior_parse):
         make(root)
         print(f"wrote {os.path.join(root, make.__name__)}")
 

@@ -15,7 +15,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed$", re.MULTILINE)
 
-GOOD = ["basic", "errors", "reset", "wildcard", "frames"]
+GOOD = ["basic", "errors", "reset", "wildcard", "frames", "prior", "prior_reset"]
 BAD = {
     "fail_data": "[sink]",
     "fail_memory": "[memory]",
@@ -25,6 +25,9 @@ BAD = {
     "fail_parse": "[script]",
     "fail_frame_code": "[tb]",
     "fail_frame_short": "[sink]",
+    "fail_prior_data": "[sink]",
+    "fail_prior_count": "[prior source]",
+    "fail_prior_parse": "[prior source]",
 }
 # Planted faults of the stand-in block: case, checker and message that must catch each
 FAULTS = {
@@ -38,6 +41,8 @@ FAULTS = {
     8: ("basic", "[memory]", "W dropped or changed before wready"),
     9: ("basic", "[tb]", "irq_o is 1 while rst_ni is low"),
     10: ("basic", "[tb]", "the run stopped before the end command"),
+    11: ("basic", "[prior source]", "s_axis_prior tready is 1 while rst_ni is low"),
+    12: ("prior_reset", "[prior source]", "s_axis_prior tready is 1 in the first cycle after reset"),
 }
 # The stand-in's own wait states, refused once the master is told to expect none
 WAIT_STATE_RUN = ("basic", "[apb]", "wait state on")
