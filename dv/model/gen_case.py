@@ -7,14 +7,17 @@ import multiprocessing
 import os
 import sys
 import time
+from dataclasses import replace
 
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from kurmodel import descriptor as dsc  # noqa: E402
+from kurmodel import pam  # noqa: E402
 from kurmodel import registers as reg  # noqa: E402
 from kurmodel import stream  # noqa: E402
+from kurmodel.datapath import Datapath  # noqa: E402
 from kurmodel.casegen import BASE_TIMEOUT, CPL_BASE, DESC_BASE, CaseBuilder  # noqa: E402
 
 try:
@@ -50,7 +53,7 @@ def apply_config(builder, definition):
     for key in ("rd_latency", "wr_latency"):
         if key in definition:
             config[key] = list(definition[key])
-    for key in ("ingress_gap_pct", "egress_stall_pct", "axi_stall_pct"):
+    for key in ("ingress_gap_pct", "egress_stall_pct", "axi_stall_pct", "prior_gap_pct"):
         if key in definition:
             config[key] = [definition[key]]
 
@@ -69,6 +72,14 @@ def expand_jobs(builder, definition):
 
 def check_expectations(builder, plans):
     for plan in plans:
+        # A job whose egress must equal that of an earlier job of the batch
+        other = plan.spec.get("expect_same_egress_as")
+        if other is not None:
+            mine = [beat[:3] for beat in plan.result.egress]
+            theirs = [beat[:3] for beat in plans[other].result.egress]
+            if mine != theirs:
+                raise CaseError(f"{builder.name}: job seq {plan.result.completion.seq} was meant to give the egress of "
+                                f"job seq {plans[other].result.completion.seq}, but the model's differs")
         expected = plan.spec.get("expect_code")
         if expected is None:
             continue
@@ -94,7 +105,7 @@ def run_batch(builder, definition, start_order="with_enable"):
     builder.program_rings(size, size)
     if start_order == "stream_first":
         c.comment("stream before the jobs start, so stream errors are seen first")
-        c.command("stream_start")
+        builder.start_streams()
         c.command("wait", definition.get("stream_lead_cycles", 3000))
         c.apb_write(reg.DESC_TAIL, count)
         c.apb_write(reg.CTRL, 1)
@@ -103,11 +114,21 @@ def run_batch(builder, definition, start_order="with_enable"):
         c.apb_write(reg.DESC_TAIL, count)
         c.apb_write(reg.CTRL, 1)
         c.command("wait", definition.get("stream_lead_cycles", 6000))
-        c.command("stream_start")
-    else:
+        builder.start_streams()
+    elif start_order == "prior_first":
+        prior_ahead(builder, definition, plans, timeout)
+    elif start_order == "prior_late":
+        c.comment("a priori stream held back while the samples arrive")
         c.apb_write(reg.DESC_TAIL, count)
         c.apb_write(reg.CTRL, 1)
         c.command("stream_start")
+        c.command("wait", definition.get("prior_lead_cycles", 6000))
+        c.command("prior_start")
+        builder.prior_running = True
+    else:
+        c.apb_write(reg.DESC_TAIL, count)
+        c.apb_write(reg.CTRL, 1)
+        builder.start_streams()
     result_stall(builder, definition)
     abort_points(builder, plans)
     c.command("drain", timeout)
@@ -118,6 +139,33 @@ def run_batch(builder, definition, start_order="with_enable"):
     c.apb_read(reg.ACTIVE_SEQ, count - 1)
     builder.finish_checks()
     return timeout
+
+
+def prior_ahead(builder, definition, plans, timeout):
+    """Start the jobs and the a priori stream, and the samples only later.
+
+    With no vector admitted nothing is handed off, so the first job must
+    take exactly the a priori of its first 128 vectors (and drop what lies
+    before its marker) and then hold TREADY low.
+    """
+    c = builder.case
+    first = plans[0]
+    if not first.descriptor.prior or first.spec.get("prior_frame"):
+        raise CaseError(f"{builder.name}: prior_first needs a first job with the flag and a whole frame")
+    ahead = min(first.descriptor.vectors, 128) * stream.prior_beats_per_vector(first.descriptor)
+    c.comment(f"a priori stream first: job seq 0 takes {ahead} beats, the a priori of 128 vectors, and no more "
+              "before its samples arrive")
+    c.apb_write(reg.DESC_TAIL, len(plans))
+    c.apb_write(reg.CTRL, 1)
+    c.command("prior_start")
+    builder.prior_running = True
+    c.apb_poll(reg.ACTIVE_SEQ, 0, 0xFFFFFFFF, timeout)
+    c.apb_poll(reg.STATUS, 1, 1, timeout)
+    c.command("wait_prior", ahead, timeout)
+    c.command("wait", definition.get("prior_lead_cycles", 3000))
+    c.command("check_prior", ahead)
+    c.apb_read(reg.VECTORS_OUT, 0)
+    c.command("stream_start")
 
 
 def result_stall(builder, definition):
@@ -154,6 +202,8 @@ def abort_points(builder, plans):
             c.command("wait_egress", beats + plan.abort_at * beats_per_vector(plan.descriptor), builder.timeout())
             c.apb_poll(reg.ACTIVE_SEQ, completion.seq, 0xFFFFFFFF, builder.timeout())
             c.apb_poll(reg.STATUS, 1, 1, builder.timeout())
+            if plan.spec.get("abort_delay"):
+                c.command("wait", plan.spec["abort_delay"])
             c.apb_write(reg.ABORT, reg.ABORT_REQUEST | ((completion.seq + 1) & 0xFFFF))
             c.apb_write(reg.ABORT, reg.ABORT_REQUEST | (completion.seq & 0xFFFF))
         if plan.spec.get("vectors_out_after") is not None:
@@ -192,6 +242,9 @@ def beats_per_vector(desc):
 def finish(builder, timeout):
     c = builder.case
     c.config["timeout_cycles"] = [int(timeout * 2 + 100000)]
+    # Every a priori case throttles the prior source unless it says otherwise
+    if builder.prior and "prior_gap_pct" not in c.config:
+        c.config["prior_gap_pct"] = [30]
     builder.memory_to_case()
     builder.write_streams()
     c.command("end")
@@ -389,12 +442,23 @@ def recipe_reset(builder, definition):
     builder.program_rings(2, 2)
     c.apb_write(reg.DESC_TAIL, 1)
     c.apb_write(reg.CTRL, 1)
-    c.command("stream_start")
+    builder.start_streams()
     if mid_job:
         c.egress_any(0, plan.descriptor.vectors * 4)
+    if definition.get("reset_after_prior_beats"):
+        c.command("wait_prior", definition["reset_after_prior_beats"], builder.timeout())
     c.command("wait", definition.get("reset_after", 300))
     first_ring_cpl = builder.cpl_base
+    prior_before = [item[1] for item in builder.prior if item[0] == "beat"]
     builder.restart(definition.get("reset_cycles", 4), SECOND_DESC_BASE, SECOND_CPL_BASE)
+    if definition.get("prior_start_after_reset"):
+        # The prior source offers its next beat from the first cycle after reset
+        c.command("prior_start")
+        builder.prior_running = True
+        tail = definition.get("prior_stale_tail", 0)
+        if tail:
+            stale = [replace(beat, start=False, tag=0) for beat in prior_before[-tail:]]
+            builder.push_prior_beats(stale)
     c.comment("access in the first cycle after reset")
     c.apb_read(reg.ID, 0x4B55524D)
     for register in reg.REGISTERS:
@@ -431,7 +495,7 @@ def reset_after_job(builder, definition):
     builder.program_rings(size, size)
     c.apb_write(reg.DESC_TAIL, len(plans))
     c.apb_write(reg.CTRL, 1)
-    c.command("stream_start")
+    builder.start_streams()
     c.apb_poll(reg.CPL_TAIL, len(plans), 0xFFFF, timeout)
     c.command("wait", definition.get("reset_after", 50))
     builder.restart(definition.get("reset_cycles", 4), SECOND_DESC_BASE, SECOND_CPL_BASE)
@@ -584,6 +648,9 @@ def recipe_rate(builder, definition):
     c.config["egress_stall_pct"] = [0]
     for spec in expand_jobs(builder, definition):
         builder.add_job(spec)
+    if builder.prior:
+        # The a priori stream is always valid in a rate run
+        c.config["prior_gap_pct"] = [0]
     timeout = run_batch(builder, definition)
     vectors = sum(plan.descriptor.vectors for plan in builder.ring)
     c.rate_checks.append((definition["rate_name"], definition["max_cycles_per_vector"], vectors))
@@ -601,6 +668,67 @@ def recipe_rate(builder, definition):
         text += (f" {reached} of {vectors} vectors ({100.0 * reached / vectors:.1f}%) reach their cap; caps range "
                  f"{min(caps)} to {max(caps)}, mean {np.mean(caps):.2f}; {np.mean(nodes):.2f} nodes a vector.")
     c.note(text)
+    finish(builder, timeout)
+
+
+def recipe_prior_directed(builder, definition):
+    """Root I sign bit with an agreeing a priori on an orthogonal channel.
+
+    Three 64-QAM layers on their own antennas, with N0 set so that one
+    lattice step is worth step_llr LSB, no noise, T = 16 and no cap. Each
+    vector sends I index 3 (x = -1, sign bit 0) at the root, so the sign
+    flip is one step away, and the a priori LLR of that bit alone is set.
+    The extrinsic LLR of the bit must be the step itself, which the search
+    reaches only if the tuple radius is widened by Wa, and the posterior
+    LLR is the step plus the a priori LLR, clipped.
+    """
+    step = definition.get("step_llr", 20)
+    scale = definition.get("llr_scale", 8)
+    gain = definition.get("gain", 256)
+    clip = 127
+    d = pam.unit_energy_scale(dsc.QAM64)
+    n0 = gain * gain * (2 * d) ** 2 * scale / step
+    indices = [[3, 3], [3, 5], [4, 1]]
+    spec = {"dir": "ul", "layers": 3, "antennas": 8, "mods": "64qam", "tuple": 16, "base_budget": 65535,
+            "credit_limit": 0, "llr_scale": scale, "llr_clip": clip, "n0_exact": n0, "channel": "diagonal",
+            "gain": gain, "rho": 0.0, "tag": 0x5200}
+    values = definition.get("prior_values", [100, 120, 0, 127, -128])
+
+    # Find the root layer the preprocessing picks, and put the root at I index 3
+    probe = builder.descriptor(dict(spec))
+    h = np.zeros((8, 3), dtype=complex)
+    for layer in range(3):
+        h[layer, layer] = gain
+    root = Datapath().preprocess(probe, h).perm[-1]
+    indices[root] = [3, indices[root][1]]
+    bit = 6 * root
+    rows = []
+    for value in values:
+        row = [0] * 18
+        row[bit] = value
+        rows.append(row)
+    vectors = len(rows)
+    spec.update({"vectors": vectors, "group": vectors, "symbol_indices": [indices],
+                 "prior": {"llr": "values", "values": rows}})
+    builder.add_job(dict(spec))
+    builder.add_job(dict(spec, posterior=True, tag=0x5201, stimulus_from=0))
+    timeout = run_batch(builder, definition)
+
+    # The model must give the figures worked out by hand
+    extrinsic, posterior = builder.ring
+    seen = []
+    for vector, value in enumerate(values):
+        a_value = max(value, -127)
+        out = []
+        for plan in (extrinsic, posterior):
+            byte = plan.result.egress[vector][0][bit]
+            out.append(byte - 256 if byte > 127 else byte)
+        want = [step, max(-clip, min(clip, step + a_value))]
+        seen.append(f"L_A {value}: extrinsic {out[0]}, posterior {out[1]}")
+        if out != want:
+            raise CaseError(f"{builder.name}: L_A {value} on the root I sign bit gives extrinsic {out[0]} and posterior "
+                            f"{out[1]} in the model, not {want[0]} and {want[1]}")
+    builder.case.note(f"Root layer {root}, bit {bit} of the vector. Model: " + "; ".join(seen) + ".")
     finish(builder, timeout)
 
 
@@ -997,14 +1125,17 @@ RECIPES = {
     "rate": recipe_rate,
     "stress": recipe_stress,
     "ring_wrap": recipe_ring_wrap,
+    "prior_directed": recipe_prior_directed,
 }
 
 
-def summarize_traces(builder):
+def summarize_traces(builder, definition=None):
     traces = builder.take_traces()
     if not traces:
         return
     missing = sum(sum(1 for flag in t.record.has_counter if not flag) for t in traces)
+    if definition and definition.get("expect_missing_counters") and not missing:
+        raise CaseError(f"{builder.name}: no bit lacks a counter-hypothesis, which the case is meant to show")
     bits = sum(len(t.record.has_counter) for t in traces)
     capped = sum(int(t.record.capped) for t in traces)
     builder.case.note(
@@ -1021,7 +1152,7 @@ def generate(path, out_root):
     recipe = RECIPES[definition.get("recipe", "jobs")]
     started = time.time()
     recipe(builder, definition)
-    summarize_traces(builder)
+    summarize_traces(builder, definition)
     folder = builder.case.write(out_root)
     print(f"{name}: {len(builder.case.egress)} egress lines, {len(builder.case.ingress)} ingress lines, "
           f"{time.time() - started:.1f} s -> {folder}", flush=True)

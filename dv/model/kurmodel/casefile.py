@@ -39,6 +39,7 @@ class Case:
         self.axi_errors = []
         self.script = []
         self.ingress = []
+        self.prior = []
         self.egress = []
         self.expect_memory = []
         self.notes = []
@@ -93,6 +94,14 @@ class Case:
     def ingress_gap(self, cycles):
         self.ingress.append(("gap", cycles))
 
+    def prior_beat(self, data_bytes, last, start=False, tag=0):
+        """One a priori beat of 32 LLR bytes, byte 0 in bits 7:0."""
+        user = (int(start) << 8) | (tag & 0xFF)
+        self.prior.append(("beat", user, int(last), pack_bytes(bytes(data_bytes).ljust(EGRESS_BYTES, b"\0"))))
+
+    def prior_gap(self, cycles):
+        self.prior.append(("gap", cycles))
+
     def egress_beat(self, data_bytes, last, user=0, keep=None):
         data_bytes = bytes(data_bytes)
         if keep is None:
@@ -142,6 +151,19 @@ class Case:
             else:
                 ingress.append(f"{item[1]:03x} {item[2]} {item[3]:0128x}")
         emit("ingress.txt", ingress)
+        # Only a case with a priori beats has prior.txt, so plain cases keep their files
+        if self.prior:
+            prior = []
+            for item in self.prior:
+                if item[0] == "gap":
+                    prior.append(f"gap {item[1]}")
+                elif item[0] == "reset":
+                    prior.append("reset")
+                else:
+                    prior.append(f"{item[1]:03x} {item[2]} {item[3]:064x}")
+            emit("prior.txt", prior)
+        elif os.path.exists(os.path.join(folder, "prior.txt")):
+            os.remove(os.path.join(folder, "prior.txt"))
         egress = []
         for item in self.egress:
             if item[0] == "any":

@@ -16,6 +16,9 @@ CHANNEL_BASE = 0x0010_0000
 
 BASE_TIMEOUT = 200_000
 
+# A priori information of the Gaussian draws
+PRIOR_INFORMATION = 0.5
+
 
 def parse_mods(value, layers):
     if isinstance(value, str):
@@ -36,6 +39,8 @@ class JobPlan:
         self.vectors = vectors
         self.abort_at = spec.get("abort_after")
         self.result = None
+        self.bits = []
+        self.prior_llrs = []
 
 
 class CaseBuilder:
@@ -56,6 +61,15 @@ class CaseBuilder:
         self.cursor = 0
         self.cpl_slot = 0
         self.counts_known = True
+        self.last_bits = []
+
+        # A priori stream: its own random numbers, so that plain cases keep theirs
+        self.prior_rng = np.random.default_rng([seed, 0x9A])
+        self.prior = []
+        self.prior_model_beats = []
+        self.prior_cursor = 0
+        self.prior_running = False
+        self.prior_gap_cycles = 0
         if notes:
             self.case.note(notes.strip())
 
@@ -64,6 +78,11 @@ class CaseBuilder:
         layers = desc.layers
         antennas = desc.antennas
         kind = spec.get("channel", "gaussian")
+        if kind == "diagonal":
+            h = np.zeros((antennas, layers), dtype=complex)
+            for layer in range(layers):
+                h[layer, layer] = spec.get("gain", 256)
+            return h
         if desc.uplink:
             n0 = desc.n0 / 256
             power = n0 * 10 ** (spec.get("snr_db", 12.0) / 10)
@@ -91,15 +110,27 @@ class CaseBuilder:
                 data += stream.sample_word(value).to_bytes(4, "little")
         self.memory.write_bytes(address, data)
 
-    def uplink_vector(self, desc, h):
+    def uplink_vector(self, desc, h, indices=None):
+        """Received samples of random symbols, or of given PAM indices without noise.
+
+        The transmitted bits, in layer order, are left in last_bits.
+        """
         mods = desc.layer_mods()
         symbols = []
-        for mod in mods:
+        self.last_bits = []
+        for layer, mod in enumerate(mods):
             size = pam.pam_size(mod)
-            index_i, index_q = self.rng.integers(0, size, 2)
+            if indices is None:
+                index_i, index_q = self.rng.integers(0, size, 2)
+            else:
+                index_i, index_q = indices[layer]
+            self.last_bits += pam.symbol_bits(int(index_i), int(index_q), size)
             symbols.append(complex(pam.level_value(index_i, size), pam.level_value(index_q, size)) * pam.unit_energy_scale(mod))
         n0 = desc.n0 / 256
-        noise = (self.rng.standard_normal(desc.antennas) + 1j * self.rng.standard_normal(desc.antennas)) * np.sqrt(n0 / 2)
+        if indices is None:
+            noise = (self.rng.standard_normal(desc.antennas) + 1j * self.rng.standard_normal(desc.antennas)) * np.sqrt(n0 / 2)
+        else:
+            noise = np.zeros(desc.antennas)
         y = np.round(h @ np.array(symbols) + noise)
         y = np.clip(y.real, -32768, 32767) + 1j * np.clip(y.imag, -32768, 32767)
         padding = stream.beats_per_vector(desc) * stream.INGRESS_LANES - desc.antennas
@@ -138,7 +169,11 @@ class CaseBuilder:
             credit_limit=spec.get("credit_limit", 0) if uplink else 0,
             beta=0,
             pivot_threshold=spec.get("pivot_threshold", 0),
+            prior=bool(spec.get("prior")),
+            posterior=bool(spec.get("posterior", False)),
         )
+        if "n0_exact" in spec:
+            desc.n0 = int(round(spec["n0_exact"] * 256))
         return desc
 
     def add_job(self, spec):
@@ -148,7 +183,20 @@ class CaseBuilder:
         channels = []
         vectors = []
         legal = not dsc.malformed_reasons(desc)
-        if legal:
+        source = self.ring[spec["stimulus_from"]] if legal and "stimulus_from" in spec else None
+        bits = []
+        if source is not None:
+            # Same channels and samples as an earlier job of this batch
+            if (source.descriptor.layer_mods(), source.descriptor.antennas, source.descriptor.vectors,
+                    source.descriptor.group) != (desc.layer_mods(), desc.antennas, desc.vectors, desc.group):
+                raise ValueError("stimulus_from needs a job of the same shape")
+            desc.chan_base = source.descriptor.chan_base
+            desc.chan_stride = source.descriptor.chan_stride
+            desc.rho = source.descriptor.rho
+            channels = list(source.channels)
+            vectors = list(source.vectors)
+            bits = list(source.bits)
+        elif legal:
             count = desc.channels()
             stride = spec.get("stride", 32 * desc.antennas + 32 * int(self.rng.integers(0, 4)))
             desc.chan_base = self.channel_pointer
@@ -175,7 +223,9 @@ class CaseBuilder:
             for v in range(desc.vectors):
                 h = channels[v // desc.group]
                 if desc.uplink:
-                    vectors.append(self.uplink_vector(desc, h))
+                    given = spec.get("symbol_indices")
+                    vectors.append(self.uplink_vector(desc, h, given[v % len(given)] if given else None))
+                    bits.append(self.last_bits)
                 else:
                     vectors.append(self.downlink_vector(desc, spec))
 
@@ -184,6 +234,9 @@ class CaseBuilder:
                 value = bytes([value] * 16) if isinstance(value, int) else bytes(value)
             setattr(desc, name, value)
         plan = JobPlan(spec, desc, channels, vectors)
+        plan.bits = bits
+        if legal and desc.uplink and (desc.prior or spec.get("prior_for_plain")):
+            plan.prior_llrs = self.prior_values(desc, spec, bits)
         if legal and "chan_error" in spec:
             index = spec["chan_error"]
             low = desc.chan_base + index * desc.chan_stride + 32 * int(self.rng.integers(0, desc.antennas))
@@ -193,6 +246,7 @@ class CaseBuilder:
             self.memory.add_error("R", low, low + 31, spec.get("resp", 2))
         self.ring.append(plan)
         self.place_frame(plan, seq_guess)
+        self.place_prior_frame(plan, seq_guess)
         return plan
 
     def auto_beta(self, desc, spec, channels):
@@ -239,6 +293,102 @@ class CaseBuilder:
             self.ingress.append(("beat", beat))
             self.model_beats.append(beat)
 
+    def prior_values(self, desc, spec, bits):
+        """Signed a priori LLRs of every vector, layer order, by the kind the spec names.
+
+        uniform: -128..127; zero; gaussian: the consistent Gaussian model at
+        an a priori information of 0.5 from the transmitted bits; strong:
+        magnitudes of strong_min to 127 (and some -128) that agree with the
+        transmitted bit in agree_pct percent of bits; values: given lists.
+        """
+        setting = spec["prior"] if isinstance(spec.get("prior"), dict) else spec.get("prior_llr", {})
+        if isinstance(setting, str):
+            setting = {"llr": setting}
+        kind = setting.get("llr", "uniform")
+        width = desc.bits_per_vector()
+        rng = self.prior_rng
+        out = []
+        for vector in range(desc.vectors):
+            sent = np.array(bits[vector]) if bits else rng.integers(0, 2, width)
+            if kind == "uniform":
+                row = rng.integers(-128, 128, width)
+            elif kind == "zero":
+                row = np.zeros(width, dtype=np.int64)
+            elif kind == "gaussian":
+                sigma = floatref.prior_sigma(setting.get("information", PRIOR_INFORMATION))
+                row = floatref.prior_draw(rng, sent, sigma, desc.llr_scale / 256)
+            elif kind == "strong":
+                magnitude = rng.integers(setting.get("strong_min", 96), 128, width)
+                agree = rng.random(width) < setting.get("agree_pct", 90) / 100
+                sign = np.where((sent == 0) == agree, 1, -1)
+                row = sign * magnitude
+                row = np.where((row == -127) & (rng.random(width) < 0.5), -128, row)
+            elif kind == "values":
+                given = setting["values"]
+                row = np.array(given[vector % len(given)])
+            else:
+                raise ValueError(f"unknown a priori kind {kind}")
+            out.append([int(value) for value in row])
+        return out
+
+    def place_prior_frame(self, plan, seq):
+        """A priori frame of a job: every job whose descriptor sets the flag owns one.
+
+        prior_frame in the spec: fault and position as for the ingress frame
+        (missing, early_tlast, tlast_inside, marker_inside, lost_tlast, long,
+        wrong_tag), gaps as [beat index, cycles] pairs, and filler for the
+        bytes at or above B (random by default).
+        """
+        spec = plan.spec
+        desc = plan.descriptor
+        frame_spec = spec.get("prior_frame", {})
+        fault = frame_spec.get("fault")
+        # A job whose descriptor read fails owns no frame
+        if not (desc.prior or spec.get("prior_for_plain")) or fault == "missing" or spec.get("desc_error"):
+            return
+        filler = frame_spec.get("filler", int(self.prior_rng.integers(1, 256)))
+        tag = frame_spec.get("tag_offset", 0) + seq
+        if plan.prior_llrs:
+            beats = stream.build_prior_frame(desc, tag, plan.prior_llrs, fault, frame_spec.get("position", 0), filler)
+        else:
+            # A job that never reads its frame still owns one; the next job drops it
+            data = bytes(int(value) for value in self.prior_rng.integers(0, 256, stream.PRIOR_BYTES))
+            beats = [stream.PriorBeat(data=data, last=True, start=True, tag=tag & 0xFF)]
+        gaps = {int(index): int(cycles) for index, cycles in frame_spec.get("gaps", [])}
+        for index, beat in enumerate(beats):
+            if index in gaps:
+                self.prior.append(("gap", gaps[index]))
+                self.prior_gap_cycles += gaps[index]
+            self.push_prior_beats([beat])
+        if len(beats) in gaps:
+            self.prior.append(("gap", gaps[len(beats)]))
+            self.prior_gap_cycles += gaps[len(beats)]
+
+    def push_prior_beats(self, beats):
+        for beat in beats:
+            self.prior.append(("beat", beat))
+            self.prior_model_beats.append(beat)
+
+    def prior_gap(self, cycles):
+        self.prior.append(("gap", cycles))
+        self.prior_gap_cycles += cycles
+
+    def prior_pending(self):
+        """True when beats wait in prior.txt after its last reset mark."""
+        for item in reversed(self.prior):
+            if item[0] == "reset":
+                return False
+            if item[0] == "beat":
+                return True
+        return False
+
+    def start_streams(self):
+        """Let both sources send; the prior source only when it has beats."""
+        self.case.command("stream_start")
+        if self.prior_pending():
+            self.case.command("prior_start")
+            self.prior_running = True
+
     def stale_frame(self, seq_tag, desc, vectors):
         """Frame of an earlier job that the next job must drop."""
         beats = stream.build_frame(desc, seq_tag, vectors)
@@ -252,12 +402,20 @@ class CaseBuilder:
         self.ingress.append(("reset",))
         self.model_beats = []
 
+    def prior_reset_mark(self):
+        """The same for the prior source, which skips to a mark only while it runs."""
+        if self.prior_running:
+            self.prior.append(("reset",))
+            self.prior_model_beats = []
+        self.prior_cursor = 0
+        self.prior_running = False
+
     # Model
     def run_jobs(self, plans, ring_indices):
         """Run planned jobs through the model and collect expectations."""
         for plan, index in zip(plans, ring_indices):
             address = self.ring_base + 64 * index
-            result, self.cursor = self.model.run_job(address, self.model_beats, self.cursor, plan.abort_at)
+            result = self.run_model(address, plan.abort_at)
             plan.result = result
             completion = result.completion
             if plan.spec.get("abort_wait") is not None:
@@ -275,6 +433,13 @@ class CaseBuilder:
             for data, keep, last, user in result.egress:
                 self.case.egress_beat(data, last, user, keep)
             self.describe_job(plan)
+
+    def run_model(self, address, abort_at=None):
+        """One job through the model, with both streams; the cursors move on."""
+        result, self.cursor = self.model.run_job(address, self.model_beats, self.cursor, abort_at,
+                                                 self.prior_model_beats, self.prior_cursor)
+        self.prior_cursor = result.prior_cursor
+        return result
 
     def model_jobs_before(self, plan):
         """Completion records written before this job's, since the last reset."""
@@ -349,6 +514,8 @@ class CaseBuilder:
         if desc.uplink:
             mods = "/".join({0: "qpsk", 1: "16qam", 2: "64qam", 3: "256qam"}[m] for m in desc.layer_mods()) if 1 <= desc.layers <= 8 else "-"
             shape = f"UL N={desc.layers} A={desc.antennas} {mods} T={desc.tuple_size} budget={desc.base_budget} credit={desc.credit_limit}"
+            if desc.prior:
+                shape += " a priori, " + ("posterior" if desc.posterior else "extrinsic") + " output"
         else:
             shape = f"DL N={desc.layers} A={desc.antennas} beta={desc.beta / 2**14:.4f}"
         line = (
@@ -383,6 +550,7 @@ class CaseBuilder:
         if mark_streams:
             self.case.egress_reset_mark()
             self.ingress_reset_mark()
+            self.prior_reset_mark()
         self.case.command("reset", cycles)
 
         # Clear the model and the builder's ring state
@@ -412,7 +580,7 @@ class CaseBuilder:
 
     def timeout(self):
         nodes = sum(len(plan.vectors) for plan in self.ring) * 64
-        return BASE_TIMEOUT + 40 * nodes
+        return BASE_TIMEOUT + 40 * nodes + self.prior_gap_cycles
 
     def finish_checks(self, jobs_done=None):
         c = self.case
@@ -442,3 +610,11 @@ class CaseBuilder:
             else:
                 beat = item[1]
                 self.case.ingress_beat(beat.lanes, beat.last, beat.start, beat.tag)
+        for item in self.prior:
+            if item[0] == "gap":
+                self.case.prior_gap(item[1])
+            elif item[0] == "reset":
+                self.case.prior.append(("reset",))
+            else:
+                beat = item[1]
+                self.case.prior_beat(beat.data, beat.last, beat.start, beat.tag)
