@@ -9,7 +9,11 @@ import sys
 import time
 from dataclasses import replace
 
-import numpy as np
+# Keep BLAS on one thread: the matrices are small and cases are written side by side
+for variable in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(variable, "1")
+
+import numpy as np  # noqa: E402
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 

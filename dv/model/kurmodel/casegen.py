@@ -1,5 +1,7 @@
 # Top-level case builder
 
+from functools import lru_cache
+
 import numpy as np
 
 from . import descriptor as dsc
@@ -27,6 +29,12 @@ def parse_mods(value, layers):
     while len(mods) < layers:
         mods.append(mods[-1])
     return mods[:layers] + [dsc.QPSK] * (8 - min(layers, 8))
+
+
+@lru_cache(maxsize=None)
+def prior_sigma(information):
+    """sigma_A of an a priori information, found once per value."""
+    return floatref.prior_sigma(information)
 
 
 class JobPlan:
@@ -315,7 +323,7 @@ class CaseBuilder:
             elif kind == "zero":
                 row = np.zeros(width, dtype=np.int64)
             elif kind == "gaussian":
-                sigma = floatref.prior_sigma(setting.get("information", PRIOR_INFORMATION))
+                sigma = prior_sigma(setting.get("information", PRIOR_INFORMATION))
                 row = floatref.prior_draw(rng, sent, sigma, desc.llr_scale / 256)
             elif kind == "strong":
                 magnitude = rng.integers(setting.get("strong_min", 96), 128, width)
