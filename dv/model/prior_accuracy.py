@@ -19,9 +19,15 @@ import numpy as np  # noqa: E402
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from kurmodel import floatref, linear, pam, preprocess  # noqa: E402
+import accuracy  # noqa: E402
+from kurmodel import descriptor as dsc  # noqa: E402
+from kurmodel import floatref, linear, pam, preprocess, search  # noqa: E402
 from kurmodel.datapath import Datapath  # noqa: E402
 from kurmodel.descriptor import BITS_PER_SYMBOL, QAM16, QAM64, QAM256, QPSK, Descriptor  # noqa: E402
+from kurmodel.system import decode_descriptor  # noqa: E402
+
+ROOT = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
+DEFAULT_TB = os.path.join(ROOT, "build", "tb", "obj", "kur_tb")
 
 # Specification's figures
 LLR_TOLERANCE = 2.0
@@ -661,17 +667,383 @@ def check_fixed_hand(report=report):
     report("fixed-point MAP hand case", passed, "; ".join(seen))
 
 
-def main():
-    parser = argparse.ArgumentParser(description="Accuracy of the a priori mode against floating-point max-log MAP")
-    parser.add_argument("--vectors", type=int, default=10000, help="vectors a point")
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--points", nargs="*", help="points to run, as 16qam-3 or 64qam-14 (default: all four)")
-    parser.add_argument("--reference-only", action="store_true",
-                        help="measure the fixed-point exhaustive reference against float without the model")
-    args = parser.parse_args()
+# Block's egress over a case folder
+def read_prior_frames(folder):
+    """A priori frames of prior.txt in stream order, each (tag, list of 32-byte beats)."""
+    frames = []
+    with open(os.path.join(folder, "prior.txt")) as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields or fields[0].startswith("#") or fields[0] == "gap":
+                continue
+            if fields[0] == "reset":
+                raise ValueError("prior.txt holds a reset mark, which the accuracy check does not follow")
+            user, data = int(fields[0], 16), int(fields[2], 16)
+            if user & 0x100:
+                frames.append((user & 0xFF, []))
+            elif not frames:
+                raise ValueError("prior.txt starts without a start marker")
+            frames[-1][1].append(data.to_bytes(32, "little"))
+    return frames
 
+
+def frame_llrs(beats, desc):
+    """Signed a priori LLRs (vectors x B, layer order) of one job's frame."""
+    bits = desc.bits_per_vector()
+    per_vector = -(-bits // 32)
+    if len(beats) != desc.vectors * per_vector:
+        raise ValueError(f"a priori frame of {len(beats)} beats for {desc.vectors} vectors of {per_vector}")
+    out = np.zeros((desc.vectors, bits), dtype=np.int64)
+    for v in range(desc.vectors):
+        raw = b"".join(beats[v * per_vector : (v + 1) * per_vector])
+        out[v] = np.frombuffer(raw[:bits], dtype=np.int8)
+    return out
+
+
+def dimension_penalties(mod, prior, offset, weight):
+    """Float penalty of every PAM index of the I and Q dimension of one layer (V x M each)."""
+    _, table = accuracy.layer_points(mod)
+    width = table.shape[1]
+    magnitude = floatref.prior_magnitude(prior).astype(float) * weight
+    out = []
+    for dimension in range(2):
+        penalty = np.zeros((prior.shape[0], table.shape[0]))
+        for b in range(width):
+            j = offset + dimension * width + b
+            against = floatref.disagrees(table[None, :, b], prior[:, j, None])
+            penalty += np.where(against, magnitude[:, j, None], 0.0)
+        out.append(penalty)
+    return out
+
+
+def float_map(h, y, mods, prior, weight):
+    """Float MAP indices and per-bit cost minima of every vector of one channel.
+
+    The cost is ||y - H D x||^2 plus weight times |L_A| of every bit that
+    disagrees with its a priori LLR, weight being the metric per LLR LSB
+    (N0 / LLR scale). The search follows accuracy.float_maxlog: a QR
+    decomposition, every symbol of all layers but the widest, and that
+    layer solved per dimension. Returns indices (V x N x 2) and minima
+    (V x B x 2, bit = 0 and bit = 1, layer order).
+    """
+    layers = h.shape[1]
+    widths = [pam.pam_size(m).bit_length() - 1 for m in mods]
+    offsets = np.concatenate([[0], np.cumsum([2 * w for w in widths])]).astype(int)
+    leaf = int(np.argmax(widths))
+    order = [leaf] + [l for l in range(layers) if l != leaf]
+    g = h[:, order] * np.array([accuracy.unit_scale(mods[l]) for l in order])[None, :]
+    q, r = np.linalg.qr(g)
+    phase = np.exp(1j * np.angle(np.diag(r)))
+    r = np.conj(phase)[:, None] * r
+    q = q * phase[None, :]
+    z = y @ np.conj(q)
+    vectors = y.shape[0]
+    penalties = [dimension_penalties(mods[l], prior, offsets[l], weight) for l in range(layers)]
+
+    # Every symbol of the other layers, with its penalties
+    grids = []
+    for l in order[1:]:
+        levels, _ = accuracy.layer_points(mods[l])
+        grids.append((levels[:, None] + 1j * levels[None, :]).ravel())
+    if grids:
+        mesh = np.meshgrid(*grids, indexing="ij")
+        parents = np.stack([m.ravel() for m in mesh], axis=1)
+        index_mesh = np.meshgrid(*[np.arange(len(g_)) for g_ in grids], indexing="ij")
+        parent_index = np.stack([m.ravel() for m in index_mesh], axis=1)
+    else:
+        parents = np.zeros((1, 0), dtype=complex)
+        parent_index = np.zeros((1, 0), dtype=int)
+    residual = z.T[1:, :, None] - (r[1:, 1:] @ parents.T)[:, None, :]
+    parent_metric = np.sum(residual.real ** 2 + residual.imag ** 2, axis=0)
+    for column, l in enumerate(order[1:]):
+        size = pam.pam_size(mods[l])
+        flat = parent_index[:, column]
+        parent_metric = parent_metric + penalties[l][0][:, flat // size] + penalties[l][1][:, flat % size]
+    a = z[:, 0][:, None] - (parents @ r[0, 1:])[None, :]
+
+    # Widest layer per dimension, penalties included
+    levels, leaf_table = accuracy.layer_points(mods[leaf])
+    cost_i = (a.real[None, :, :] - r[0, 0].real * levels[:, None, None]) ** 2 + penalties[leaf][0].T[:, :, None]
+    cost_q = (a.imag[None, :, :] - r[0, 0].real * levels[:, None, None]) ** 2 + penalties[leaf][1].T[:, :, None]
+    min_i = cost_i.min(axis=0)
+    min_q = cost_q.min(axis=0)
+    best = parent_metric + min_i + min_q
+
+    rows = np.arange(vectors)
+    winner = best.argmin(axis=1)
+    indices = np.zeros((vectors, layers, 2), dtype=int)
+    indices[:, leaf, 0] = cost_i[:, rows, winner].argmin(axis=0)
+    indices[:, leaf, 1] = cost_q[:, rows, winner].argmin(axis=0)
+    for column, l in enumerate(order[1:]):
+        size = pam.pam_size(mods[l])
+        flat = parent_index[winner, column]
+        indices[:, l, 0] = flat // size
+        indices[:, l, 1] = flat % size
+
+    minima = np.zeros((vectors, offsets[-1], 2))
+    width = widths[leaf]
+    through_i = (parent_metric[None, :, :] + cost_i + min_q[None, :, :]).min(axis=2)
+    through_q = ((parent_metric + min_i)[None, :, :] + cost_q).min(axis=2)
+    for b in range(width):
+        for value in (0, 1):
+            chosen = leaf_table[:, b] == value
+            minima[:, offsets[leaf] + b, value] = through_i[chosen].min(axis=0)
+            minima[:, offsets[leaf] + width + b, value] = through_q[chosen].min(axis=0)
+    shape = [vectors] + [pam.pam_size(mods[l]) ** 2 for l in order[1:]]
+    for column, l in enumerate(order[1:]):
+        others = tuple(axis + 1 for axis in range(len(order) - 1) if axis != column)
+        per_symbol = best.reshape(shape).min(axis=others) if others else best
+        for j, value, symbols in accuracy.symbol_bit_sets(mods[l]):
+            minima[:, offsets[l] + j, value] = per_symbol[:, symbols].min(axis=1)
+    return indices, minima
+
+
+def index_bits(indices, mods):
+    """Layer-order bits of symbol indices (V x N x 2)."""
+    out = []
+    for l, mod in enumerate(mods):
+        _, table = accuracy.layer_points(mod)
+        out.append(table[indices[:, l, 0]])
+        out.append(table[indices[:, l, 1]])
+    return np.concatenate(out, axis=1)
+
+
+def case_self_check(desc, context, h, y, z, prior, fixed, minima, indices, count):
+    """This script's references against the model's own on the first vectors of a channel."""
+    problems = []
+    engine = context.engine
+    mods = desc.layer_mods()
+    weight = prior_weight(desc, context.block_exp)
+    if weight != context.prior_w:
+        problems.append(f"prior_w {weight} here, {context.prior_w} in the model")
+    positions = tree_positions(engine, mods)
+    reference = float_reference(desc, h)
+    scale = desc.llr_scale / 256
+    n0 = desc.n0 / 256
+    for v in range(count):
+        tree = search.Prior([max(int(p), -127) for p in prior[v, positions]], desc.posterior)
+        best, hyp, clipped, unique = search.exhaustive_record([tuple(pair) for pair in z[v]], engine, tree)
+        mine = np.zeros(len(hyp), dtype=np.int64)
+        mine[positions] = hyp
+        if unique and not np.array_equal(mine, fixed["hyp"][v]):
+            problems.append(f"vector {v}: fixed-point MAP hypothesis differs from the model's exhaustive search")
+        _, _, their = reference.detect_prior(y[v], prior[v], n0 / scale)
+        theirs = their - their.min()
+        ours = minima[v] - minima[v].min()
+        if not np.allclose(theirs, ours, rtol=1e-9, atol=1e-6 * max(1.0, float(np.abs(theirs).max()))):
+            problems.append(f"vector {v}: float MAP minima differ from floatref.ExhaustiveMap")
+    return problems
+
+
+def check_case(folder, log, sim_seconds, self_checks):
     started = time.monotonic()
+    started_cpu = time.process_time()
+    memory = accuracy.read_memory(folder)
+    expected = accuracy.read_expected_memory(folder)
+    desc_base, cpl_base, jobs = accuracy.read_rings(folder)
+    frames = accuracy.read_frames(folder)
+    prior_frames = read_prior_frames(folder)
+    beats = accuracy.read_egress(log)
+    datapath = Datapath()
+
+    modes = set()
+    structure = []
+    problems = []
+    errors = []
+    inside = []
+    total = 0
+    hard_fixed = 0
+    hard_egress = 0
+    zero_vectors = 0
+    exhaustive_equal = 0
+    open_used = 0
+    unequal = []
+    differing = []
+    capped_jobs = []
+    total_nodes = 0
+    checked = 0
+    beat_cursor = 0
+    describe = ""
+    for job in range(jobs):
+        desc = decode_descriptor(accuracy.read_bytes(memory, desc_base + 64 * job, 64))
+        mods = desc.layer_mods()
+        bits = desc.bits_per_vector()
+        per_vector = -(-bits // 32)
+        in_beats = -(-desc.antennas // 16)
+        n0 = desc.n0 / 256
+        scale = desc.llr_scale / 256
+        mode = "posterior" if desc.posterior else "extrinsic"
+        modes.add(mode)
+        describe = (f"{desc.layers} layers {'/'.join(['QPSK', '16-QAM', '64-QAM', '256-QAM'][m] for m in mods)}, "
+                    f"{desc.antennas} antennas, T={desc.tuple_size}, base budget {desc.base_budget}, credit "
+                    f"{desc.credit_limit}, N0 {n0:g}, rho {desc.rho / 256:g}, LLR scale {scale:g} per nat, clip "
+                    f"{desc.llr_clip}, {mode} output")
+        if (not desc.uplink or not desc.prior or desc.tuple_size != 16 or desc.base_budget != NO_CAP
+                or desc.credit_limit != 0):
+            structure.append(f"job {job}: not an a priori uplink job with T = 16 and no cap")
+
+        # Completion record, compared bit-exact by the testbench in the same run
+        data, mask = expected.get(cpl_base + 32 * job, (0, 0))
+        record = data.to_bytes(32, "little")
+        code, emitted = record[6], int.from_bytes(record[12:16], "little")
+        nodes = int.from_bytes(record[16:20], "little")
+        if mask != (1 << 256) - 1 or code != dsc.CODE_OK or emitted != desc.vectors:
+            structure.append(f"job {job}: record code {code}, emitted {emitted} of {desc.vectors}")
+        if nodes >= NO_CAP:
+            capped_jobs.append(job)
+        total_nodes += nodes
+
+        # Stimulus and egress of the job
+        tag, frame = frames[job]
+        prior_tag, prior_beats = prior_frames[job]
+        if tag != job & 0xFF or len(frame) != desc.vectors * in_beats or prior_tag != job & 0xFF:
+            structure.append(f"job {job}: frame tags {tag} and {prior_tag}, {len(frame)} ingress beats")
+            continue
+        llrs = frame_llrs(prior_beats, desc)
+        job_beats = beats[beat_cursor : beat_cursor + desc.vectors * per_vector]
+        beat_cursor += desc.vectors * per_vector
+        if len(job_beats) != desc.vectors * per_vector or job_beats[-1][1] != 1 or any(b[0] for b in job_beats):
+            structure.append(f"job {job}: egress frame short or with an error beat")
+            continue
+        egress = np.zeros((desc.vectors, bits), dtype=np.int64)
+        for v in range(desc.vectors):
+            raw = b"".join(beat[3] for beat in job_beats[v * per_vector : (v + 1) * per_vector])
+            egress[v] = np.frombuffer(raw[:bits], dtype=np.int8)
+
+        for c in range(desc.channels()):
+            first = c * desc.group
+            count = min(desc.group, desc.vectors - first)
+            h = accuracy.read_channel(memory, desc, c)
+            y = np.zeros((count, desc.antennas), dtype=complex)
+            for v in range(count):
+                lanes = sum(frame[(first + v) * in_beats : (first + v + 1) * in_beats], [])
+                y[v] = [accuracy.sample(lanes[a]) for a in range(desc.antennas)]
+            prior = llrs[first : first + count]
+            rtl = egress[first : first + count]
+
+            # Floating-point max-log MAP under the job's scale and clip
+            indices, minima = float_map(h, y, mods, prior, n0 / scale)
+            posterior = np.clip((minima[:, :, 1] - minima[:, :, 0]) * scale / n0, -desc.llr_clip, desc.llr_clip)
+            a_priori = floatref.prior_magnitude(prior) * np.sign(prior)
+            extrinsic = np.clip((minima[:, :, 1] - minima[:, :, 0]) * scale / n0 - a_priori, -desc.llr_clip,
+                                desc.llr_clip)
+            float_llr = posterior if desc.posterior else extrinsic
+            float_hard = index_bits(indices, mods)
+            errors.append(np.abs(rtl - float_llr).ravel())
+            inside.append((np.abs(float_llr) < desc.llr_clip).ravel())
+
+            # Fixed-point exhaustive MAP on the model's context and z
+            context = datapath.preprocess(desc, h)
+            z = reduced_vectors(context, desc, y)
+            fixed = fixed_reference(desc, context, z, prior)
+            if checked < self_checks:
+                problems += case_self_check(desc, context, h, y, z, prior, fixed, minima, indices,
+                                            min(count, self_checks - checked))
+                checked += min(count, self_checks - checked)
+
+            # Either form of a counter at C' is allowed, so an open bit may show sigma * clip
+            exact = fixed[mode]
+            alternative = np.where(fixed["hyp"] == 0, desc.llr_clip, -desc.llr_clip)
+            decided = rtl != 0
+            for v in range(count):
+                vector = first + v
+                total += 1
+                same = rtl[v] == exact[v]
+                allowed = same | (fixed[mode + "_open"][v] & (rtl[v] == alternative[v]))
+                if np.all(allowed):
+                    exhaustive_equal += 1
+                    open_used += int(not np.all(same))
+                elif len(unequal) < 10:
+                    unequal.append(f"job {job} vector {vector}: egress {rtl[v].tolist()}, fixed-point exhaustive "
+                                   f"{exact[v].tolist()}")
+                hard_fixed += int(np.array_equal(fixed["hyp"][v], float_hard[v]))
+                if desc.posterior:
+                    signs = (rtl[v] < 0).astype(int)
+                    hard_egress += int(np.all(signs[decided[v]] == float_hard[v][decided[v]]))
+                    zero_vectors += int(not decided[v].all())
+                if not np.array_equal(fixed["hyp"][v], float_hard[v]):
+                    bits_differing = np.flatnonzero(fixed["hyp"][v] != float_hard[v])
+                    differing.append(f"job {job} vector {vector} (channel {c}): bits {bits_differing.tolist()}, "
+                                     f"egress LLRs {rtl[v][bits_differing].tolist()}, float posterior LLRs "
+                                     f"{np.round(posterior[v][bits_differing], 3).tolist()}, float MAP symbols "
+                                     f"{indices[v].tolist()}, minimal fixed-point leaves {int(fixed['ties'][v])}")
+        print(f"check: job {job + 1} of {jobs}, {total} vectors", flush=True)
+
+    if beat_cursor != len(beats):
+        structure.append(f"{len(beats) - beat_cursor} egress beats past the last job")
+    if len(modes) > 1:
+        structure.append("the jobs mix extrinsic and posterior output")
+    mode = modes.pop() if len(modes) == 1 else "extrinsic"
+
+    # Figures
+    errors = np.concatenate(errors) if errors else np.zeros(0)
+    within = float(np.mean(errors <= LLR_TOLERANCE)) if errors.size else 0.0
+    inside_share = float(np.mean(np.concatenate(inside))) if inside else 0.0
+    print(f"point: {describe}")
+    report("stimulus and egress read", not structure and total > 0 and not problems,
+           f"{jobs} jobs, {total} vectors, {len(beats)} egress beats; this script's float and fixed-point MAP "
+           f"agree with the model's floatref.ExhaustiveMap and search.exhaustive_record on {checked} vectors"
+           + ("; " + "; ".join((structure + problems)[:5]) if structure or problems else ""))
+    report("no vector at its cap", not capped_jobs and total > 0,
+           f"{total_nodes} nodes in all, {total_nodes / max(total, 1):.1f} a vector; every job's node count "
+           f"(completion record) is below the cap of {NO_CAP}, so no vector reached it"
+           if not capped_jobs else f"jobs {capped_jobs[:10]} used {NO_CAP} nodes or more")
+    detail = (f"{100 * within:.3f}% of {errors.size} {mode} LLRs within 2 LSB of floating-point max-log MAP, "
+              f"largest error {errors.max() if errors.size else 0:.2f} LSB, mean "
+              f"{errors.mean() if errors.size else 0:.3f} LSB, {100 * inside_share:.1f}% of float LLRs inside the clip")
+    if mode == "extrinsic":
+        report("extrinsic LLRs within 2 LSB of float", within >= LLR_FRACTION,
+               detail + f" (need {100 * LLR_FRACTION:g}%)")
+    else:
+        print(f"figure: {detail} (no target for posterior LLRs)")
+    fixed_share = hard_fixed / total if total else 0.0
+    if mode == "posterior":
+        egress_share = hard_egress / total if total else 0.0
+        report("posterior hard decisions equal to float MAP",
+               fixed_share >= HARD_FRACTION and egress_share >= HARD_FRACTION,
+               f"fixed-point exhaustive MAP hypothesis on every bit {hard_fixed} of {total} vectors "
+               f"({100 * fixed_share:.3f}%, need {100 * HARD_FRACTION:g}%); egress signs on every bit with a "
+               f"non-zero LLR {hard_egress} ({100 * egress_share:.3f}%); {zero_vectors} vectors carry a zero LLR, "
+               "whose sign the egress does not give")
+    else:
+        print(f"figure: fixed-point exhaustive MAP hypothesis equal to float MAP on every bit of {hard_fixed} of "
+              f"{total} vectors ({100 * fixed_share:.3f}%); extrinsic output does not show the hypothesis")
+    report("egress equal to fixed-point exhaustive MAP", exhaustive_equal == total and total > 0,
+           f"{exhaustive_equal} of {total} vectors, {open_used} of them with a bit whose record value equals C' "
+           "going out as sigma * clip, which the detection chapter allows"
+           + ("; " + "; ".join(unequal[:3]) if unequal else ""))
+    for line in differing[:20]:
+        print("differs from float MAP: " + line)
+    if len(differing) > 20:
+        print(f"differs from float MAP: {len(differing) - 20} more vectors")
+    print(f"time: simulation {sim_seconds[0]:.0f} s ({sim_seconds[1]:.0f} s of processor time), check "
+          f"{time.monotonic() - started:.0f} s ({time.process_time() - started_cpu:.0f} s), {total} vectors, "
+          f"{total_nodes / max(total, 1):.1f} nodes a vector")
+
+
+def run_case(args):
+    """Simulate a case with the egress logged, then check the log."""
+    log = args.log or os.path.join(args.case, "egress_seen.txt")
+    sim_seconds = (0.0, 0.0)
+    if args.no_sim:
+        print(f"simulation left out, checking {log}")
+        report("testbench run", False, "not run in this invocation (--no-sim), so the egress is not known bit-exact")
+    else:
+        if os.path.exists(log):
+            os.remove(log)
+        passed, sim_seconds = accuracy.run_simulation(args.tb, args.case, log)
+        RESULTS.extend(accuracy.RESULTS)
+        accuracy.RESULTS.clear()
+        if not passed:
+            return
+    try:
+        check_case(args.case, log, sim_seconds, args.self_checks)
+    except (OSError, ValueError, KeyError, IndexError) as error:
+        report("accuracy check", False, f"could not run: {error}")
+
+
+def run_model(args):
+    """The model alone at the four operating points, against the same references."""
     if args.reference_only:
         compare_model = False
         left_out = "left out by --reference-only"
@@ -679,7 +1051,6 @@ def main():
     else:
         compare_model = require_model_prior()
         left_out = "not run, the model has no a priori mode (failed above)"
-
     check_fixed_hand()
     check_leaf_by_leaf()
     check_float_hand()
@@ -691,6 +1062,32 @@ def main():
                     continue
                 run_point(pool, name, mods, snr_db, args.vectors, args.seed, sigma, compare_model,
                           left_out=left_out)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Accuracy of the a priori mode against floating-point max-log MAP")
+    parser.add_argument("case", nargs="?", help="case folder written by gen_case.py, run on the block's testbench")
+    parser.add_argument("--tb", default=DEFAULT_TB, help="testbench binary")
+    parser.add_argument("--log", help="egress log (default: egress_seen.txt in the case folder)")
+    parser.add_argument("--no-sim", action="store_true", help="check an existing egress log")
+    parser.add_argument("--self-checks", type=int, default=3,
+                        help="vectors on which this script's references are compared with the model's")
+    parser.add_argument("--model", action="store_true", help="run the model alone at every point instead of a case")
+    parser.add_argument("--vectors", type=int, default=10000, help="vectors a point (--model)")
+    parser.add_argument("--seed", type=int, default=1, help="seed (--model)")
+    parser.add_argument("--jobs", type=int, default=2, help="processes (--model)")
+    parser.add_argument("--points", nargs="*", help="points to run, as 16qam-3 or 64qam-14 (--model, default all four)")
+    parser.add_argument("--reference-only", action="store_true",
+                        help="measure the fixed-point exhaustive reference against float without the model (--model)")
+    args = parser.parse_args()
+    if bool(args.case) == args.model:
+        parser.error("give either a case folder or --model")
+
+    started = time.monotonic()
+    if args.model:
+        run_model(args)
+    else:
+        run_case(args)
     passed = sum(RESULTS)
     print(f"prior accuracy took {time.monotonic() - started:.0f} s")
     print(f"{passed} passed, {len(RESULTS) - passed} failed")
