@@ -1,11 +1,11 @@
 Verification
 ============
 
-The top-level testbench ``kur_tb`` drives ``kur_top`` through four
+The top-level testbench ``kur_tb`` drives ``kur_top`` through five
 bus-functional models and runs exactly one case per simulation. A case is a
 folder of text files written by the reference model (``dv/model``): a memory
-image, a register script, the ingress beats, and the egress beats and memory
-words the block must produce. The testbench executes the script, compares
+image, a register script, the ingress and a priori beats, and the egress
+beats and memory words the block must produce. The testbench executes the script, compares
 every egress beat and every listed memory word with the model's values, and
 checks the protocol of every port with concurrent assertions. Expected
 values never come from the design.
@@ -27,7 +27,8 @@ Testbench
    * - ``kur_axi_mem.sv``
      - AXI4 slave memory with random latency, error injection and a backdoor
    * - ``kur_axis_source.sv``
-     - 512-bit ingress source with random idle cycles
+     - stream source with random idle cycles, instanced as the 512-bit
+       ingress source and the 256-bit a priori source
    * - ``kur_axis_sink.sv``
      - 256-bit egress sink with random TREADY, comparing beat by beat
    * - ``kur_slot_hold_mon.sv``
@@ -109,7 +110,7 @@ masks, TUSER and TKEEP are hexadecimal without ``0x``. Cycle counts,
 percentages, seeds and beat counts are decimal. Only ``config.txt`` and
 ``script.txt`` are required. A missing ``memory.txt`` means zero memory, a
 missing ``axi_errors.txt`` means no injected error, and a missing
-``ingress.txt`` or ``egress.txt`` means no beats. A line that does not parse
+``ingress.txt``, ``prior.txt`` or ``egress.txt`` means no beats. A line that does not parse
 fails the run.
 
 .. list-table::
@@ -124,7 +125,8 @@ fails the run.
        B); ``ingress_gap_pct P`` (percent of cycles the source idles);
        ``egress_stall_pct P`` (percent of cycles TREADY is low);
        ``axi_stall_pct P`` (optional, percent of cycles each of ARREADY,
-       AWREADY and WREADY is low);
+       AWREADY and WREADY is low); ``prior_gap_pct P`` (optional, percent
+       of cycles the a priori source idles);
        ``timeout_cycles N``; ``rate_check NAME MAX VECTORS`` (optional,
        repeatable, MAX may have a fraction); ``slot_hold_bound B``
        (optional, cycles, may have a fraction)
@@ -139,6 +141,9 @@ fails the run.
    * - ``ingress.txt``
      - ``TUSER TLAST DATA`` (3, 1 and 128 digits, lane 0 in bits 31:0),
        ``gap N`` (the source idles N more cycles there) and ``reset`` marks
+   * - ``prior.txt``
+     - a priori beats as ``TUSER TLAST DATA`` (3, 1 and 64 digits, LLR byte
+       0 in bits 7:0), ``gap N`` and ``reset`` marks as in ``ingress.txt``
    * - ``egress.txt``
      - ``TUSER TLAST KEEP DATA`` (1, 1, 8 and 64 digits), ``any N``,
        ``any MIN MAX`` and ``reset`` marks
@@ -174,6 +179,15 @@ the script commands in order:
      - asserts ``rst_ni`` for CYCLES cycles, block and models together
    * - ``stream_start``
      - lets the source send ``ingress.txt``; nothing is sent before it
+   * - ``prior_start``
+     - lets the a priori source send ``prior.txt``; nothing is sent before
+       it
+   * - ``wait_prior BEATS MAXCYCLES``
+     - waits until the block has accepted BEATS a priori beats since the
+       last reset, fails after MAXCYCLES cycles
+   * - ``check_prior BEATS``
+     - fails unless the block has accepted exactly BEATS a priori beats
+       since the last reset
    * - ``drain MAXCYCLES``
      - waits until every expected egress beat has arrived
    * - ``check_memory``
@@ -231,10 +245,15 @@ leave before it depends on timing. Mark the point with a ``reset`` line in
 ``egress.txt``. At a reset the sink drops the expected lines up to and
 including the next mark, and the beats seen before the reset need only match
 the lines before the mark. In ``ingress.txt`` a ``reset`` line works the same
-way for the source, which also stops until the next ``stream_start``. Without
-a mark the source drops only the beat it was presenting, because no beat
-offered before a reset may reach the block after it, and the sink keeps its
-place.
+way for the source, which also stops until the next ``stream_start``, and in
+``prior.txt`` for the a priori source, which stops until the next
+``prior_start``. Without a mark a source drops only the beat it was
+presenting, because no beat offered before a reset may reach the block after
+it, and the sink keeps its place. A source that has not been started since
+the last reset does not move at a reset, so the case writer marks
+``prior.txt`` only where the a priori source runs. A ``prior_start`` right
+after ``reset`` offers the next a priori beat in the first cycle after the
+release.
 
 The source and the sink stop at a reset mark until the reset, and a beat
 that arrives while the sink stands at a mark fails. A run stopped by an
@@ -287,6 +306,8 @@ run.
      - a beat differs from its line, or arrives past the end
    * - ``drain``
      - beats are missing after MAXCYCLES
+   * - a priori beats (``wait_prior``, ``check_prior``)
+     - fewer than BEATS accepted after MAXCYCLES, or not exactly BEATS
    * - memory word
      - ``(mem & MASK) != DATA`` for a line of ``expect_memory.txt``
    * - APB command
@@ -324,8 +345,10 @@ in reset:
        held stable until accepted; bursts INCR, ``size`` 5, 32-byte aligned,
        at most 32 beats, inside one 4 KB page, ``cache`` 4'b0011, ``prot``
        0; WLAST exactly on the last beat of its burst; WSTRB and WLAST known
-   * - ingress
-     - TREADY low in reset and known out of it
+   * - ingress, a priori
+     - TREADY low in reset and at the first clock edge after ``rst_ni``
+       rises (the block leaves reset at the second), and known out of
+       reset
    * - egress
      - TVALID low in reset and known; TKEEP, TLAST and TUSER known while
        valid; a beat held stable until accepted
@@ -360,7 +383,7 @@ counts with ``--coverage-user``.
        bursts returned ahead of an older one of another ID, read and write
        errors, ``r_ready`` and ``b_ready`` stalls, W before AW, reset with
        bursts in flight
-   * - ingress
+   * - ingress, a priori
      - beats sent of those in the file, random idles, TREADY stalls, start
        markers, reset in a frame
    * - egress
@@ -456,6 +479,79 @@ contain and where each item is checked.
    * - random initial state
      - any case, started from random state
      - all of the above
+   * - a priori detection (``prior_jobs_*``, ``prior_corner_*``,
+       ``prior_exponent_steps``, ``prior_context_switch_stalled``)
+     - 8-layer 64-QAM and 4-layer jobs with uniform, Gaussian and strong a
+       priori LLRs (-128 included) in extrinsic and posterior output, caps
+       reached and not reached, credit on and off; QPSK and 256-QAM layers
+       in one vector; one layer with T = 1; caps of N and N + 1 with strong
+       a priori LLRs, so that bits lack counter-hypotheses, in both modes;
+       channels with different block exponents; context switches while the
+       egress stalls 90 percent of cycles
+     - egress beats, completion records, ``NODES``
+   * - zero a priori (``prior_zero_equals_plain``)
+     - the same channels and samples as a plain job, as a priori jobs with
+       every a priori LLR zero in both modes, and as a plain job that must
+       drop an a priori frame with its own tag, with and without caps
+     - egress beats; the case writer checks that the model gives every
+       such job the plain job's egress
+   * - tuple radius (``prior_tuple_radius``)
+     - three 64-QAM layers on an orthogonal channel, one lattice step worth
+       20 LSB, clip 127, T = 16, no cap, no noise; a priori LLR +100, +120,
+       0, +127 and -128 on the root's I sign bit and 0 elsewhere
+     - egress beats; the case writer checks that the model gives an
+       extrinsic LLR of 20 and a posterior LLR of 20 plus the a priori
+       LLR, clipped, on that bit
+   * - a priori frame errors (``prior_errors``)
+     - prior tag (9), prior short after a whole vector, inside a vector and
+       by a start marker (10), prior long without TLAST and with extra beats
+       (11), each followed by a good a priori job, one-beat and two-beat
+       vectors
+     - completion code and fault, error beat, next job bit-exact
+   * - a priori jobs stopped before their first vector
+       (``prior_stopped_before_first``)
+     - a malformed descriptor (also the flag in a downlink job and
+       ``posterior`` without ``prior``), a missing ingress frame, a read
+       error on channel 0 and a descriptor read error, each followed by an
+       a priori job that must drop the stopped job's a priori frame
+     - completion codes, completion flags, next job bit-exact
+   * - a priori aborts (``prior_abort_in_flight``, ``prior_abort_waiting``,
+       ``prior_plain_after_abort_and_reset``)
+     - an a priori job aborted under traffic; one aborted while admission
+       waits for the a priori of vector 0, then two plain jobs, then an a
+       priori job; a plain job after an aborted a priori job and after a
+       reset
+     - code 8 and the error beat, stop 0 and nothing emitted when the
+       abort comes before the a priori, later jobs bit-exact
+   * - a priori port and reset (``prior_reset_mid_traffic``)
+     - a reset while an a priori frame, samples and LLRs are in flight; the
+       a priori source then offers a stale tail of five beats from the
+       first cycle after reset
+     - a priori TREADY low in reset and at the first edge after it, jobs
+       after the reset bit-exact
+   * - a priori stream timing (``prior_ahead_128``, ``prior_stalled``)
+     - the a priori stream 3000 cycles ahead of the samples; the a priori
+       stream 4000 cycles late and stalled for 5000 cycles inside a
+       two-beat vector, 8000 cycles between vectors and 6000 cycles before a
+       frame
+     - ``check_prior`` of exactly 128 vectors' beats before any vector is
+       admitted, egress beats
+   * - a priori rate (``prior_rate_*``)
+     - the two uplink rate runs with Gaussian a priori LLRs at an a priori
+       information of 0.5, in both output modes, the a priori stream always
+       valid (see `A priori rate runs`_)
+     - ``rate_check``, slot hold
+   * - a priori accuracy (``prior_accuracy_*``)
+     - T = 16 with no cap, 10,000 vectors at each of four points in each
+       output mode (see `A priori accuracy runs`_)
+     - ``dv/model/prior_accuracy.py``
+
+Every a priori case drives the a priori port with random idle cycles
+(``prior_gap_pct``, 20 to 40 percent) except the rate runs, which keep it
+always valid. The a priori LLRs of each job come from their own random
+generator, so a case keeps its channels and samples when its a priori
+settings change, and the bytes of a vector at or above B carry a random
+filler that the block must ignore.
 
 Error ties
 ~~~~~~~~~~
@@ -518,21 +614,32 @@ The models were tested against ``kur_tb_stub_top``, a stand-in block with
 the ports of ``kur_top``. It holds 16 scratch registers with 0 to 3 wait
 states, copies memory words over AXI in bursts of up to four beats on four
 read IDs when its control register is written, and loops every ingress beat
-back as two egress beats. ``make_selftest_cases.py`` writes cases whose
+back as two egress beats. Once its loop select register (0x05C) is set, it
+loops every a priori beat back as one egress beat instead, after an extra
+beat that carries the marker tag when the beat has a start marker, and holds
+the ingress TREADY low. ``make_selftest_cases.py`` writes cases whose
 expected files follow from that behavior alone. Run it all with:
 
 .. code-block:: sh
 
    python3 dv/tb/run_selftest.py
 
-It builds ``kur_tb`` around the stand-in in Verilator and runs four good
-cases, each also from three random initial states, six cases that must fail
-(a wrong data byte, a wrong memory bit, the watchdog, a missing beat, a rate
-limit and a bad command), and five planted protocol faults (payload changed
-under a stall, a write burst across 4 KB, ``pready`` in reset, a misplaced
-WLAST and egress TVALID in reset), and one run that refuses the stand-in's
-APB wait states. Each failing run must end with a
-non-zero exit code and the error of the checker that should catch it.
+It builds ``kur_tb`` around the stand-in in Verilator and runs seven good
+cases, each also from three random initial states. Two of them drive the a
+priori port: one opens it only after an ingress frame has passed, with
+``check_prior 0`` before and the exact count after, and one resets in the
+middle of an a priori frame and offers the next frame from the first cycle
+after reset. Eleven cases must fail (a wrong data byte, a wrong memory bit,
+the watchdog, a missing beat, a rate limit, a bad command, a frame closed
+with the wrong code or too early, a wrong a priori byte, a wrong a priori
+beat count and an a priori line of the wrong width), and twelve planted
+protocol faults must be caught (payload changed under a stall, a write burst
+across 4 KB, ``pready`` in reset, a misplaced WLAST, egress TVALID in reset,
+AR, AW and W changed before their ready, ``irq_o`` in reset, an assertion of
+the block, and the a priori TREADY in reset and in the first cycle after
+it). One more run refuses the stand-in's APB wait states. Each failing run
+must end with a non-zero exit code and the error of the checker that should
+catch it. The run takes about 30 s.
 
 Rate runs
 ---------
@@ -679,6 +786,51 @@ no vector and its run only reports that no slot was held.
      - 
      - 
      - no hand-off (downlink)
+
+A priori rate runs
+~~~~~~~~~~~~~~~~~~
+
+The two uplink rate runs are repeated with the a priori flag set, once in
+extrinsic and once in posterior output. The jobs, SNRs, budgets and credit
+limits are those of ``rate_ul_8x64`` and ``rate_ul_4x64``, and the limits
+are the same 4.4 and 2.2 cycles a vector. The a priori LLRs are Gaussian at
+an a priori information of 0.5, and the a priori source sends with no idle
+cycle from the moment the stream starts, so TREADY alone paces it. The case
+notes give the model's count of vectors at their cap, and each run reports
+its longest slot hold against the bound of `Slot hold`_.
+
+.. code-block:: sh
+
+   python3 dv/model/gen_case.py dv/tests/cases/prior_rate_*.yaml --out build/cases
+   build/tb/obj/kur_tb +case=build/cases/prior_rate_ul_8x64_extrinsic +slot_hold_check
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 12 40
+
+   * - Case
+     - Limit
+     - Budget
+     - Vectors at their cap (case notes)
+   * - ``prior_rate_ul_8x64_extrinsic``
+     - 4.4
+     - 48
+     - 16,383 of 16,384 (100.0%)
+   * - ``prior_rate_ul_8x64_posterior``
+     - 4.4
+     - 48
+     - 16,003 of 16,384 (97.7%)
+   * - ``prior_rate_ul_4x64_extrinsic``
+     - 2.2
+     - 24
+     - 16,381 of 16,384 (100.0%)
+   * - ``prior_rate_ul_4x64_posterior``
+     - 2.2
+     - 24
+     - 16,041 of 16,384 (97.9%)
+
+More vectors reach their cap than in the plain runs (80.4 and 70.9
+percent). The difference was not analyzed.
 
 Accuracy runs
 -------------
@@ -899,6 +1051,79 @@ effect of that rule and not a fault of the block, which followed it bit for
 bit. With the weight in Q2.24, the rule of the specification now, the trace
 finds 100.000 percent of LLRs within 2 LSB and a largest error of 1.58 LSB,
 and the egress of the accuracy run gives the same figures.
+
+A priori accuracy runs
+~~~~~~~~~~~~~~~~~~~~~~
+
+The accuracy figures of the a priori mode apply to T = 16 with no cap and a
+priori LLRs from the consistent Gaussian model at an a priori information of
+0.5: at least 99 percent of extrinsic LLRs within 2 LSB of floating-point
+max-log MAP, posterior hard decisions equal to floating-point MAP on at least
+99.9 percent of vectors, and every vector's egress equal to the fixed-point
+exhaustive MAP. Eight cases measure them on the block's egress, one for each
+point and output mode. The two cases of a point share their seed, so they
+carry the same channels, samples and a priori LLRs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 34 26
+
+   * - Cases (``_extrinsic`` and ``_posterior``)
+     - Layers and SNR
+     - Jobs
+   * - ``prior_accuracy_16qam_3db_*``
+     - 4 layers of 16-QAM, 3 dB
+     - 80 of 125 vectors
+   * - ``prior_accuracy_16qam_8db_*``
+     - 4 layers of 16-QAM, 8 dB
+     - 10 of 1,000 vectors
+   * - ``prior_accuracy_64qam_8db_*``
+     - 3 layers of 64-QAM, 8 dB
+     - 40 of 250 vectors
+   * - ``prior_accuracy_64qam_14db_*``
+     - 3 layers of 64-QAM, 14 dB
+     - 5 of 2,000 vectors
+
+The channels, N0, rho, LLR scale, clip and budget are those of `Accuracy
+runs`_. The a priori LLR of each bit is drawn from the bit sent,
+``L_A = (sigma_A^2 / 2) x + sigma_A n`` in nats with x = +1 for a 0 and n
+standard normal, sigma_A set by J(sigma_A) = 0.5, then scaled by the LLR
+scale, rounded and clamped to -127 to 127. The extrinsic jobs use more
+nodes than the posterior ones, because of the widening, so the jobs are
+sized for the extrinsic case.
+
+``dv/model/prior_accuracy.py`` runs a case with ``+egress_log`` and then
+checks the accepted beats against the stimulus of ``memory.txt``,
+``ingress.txt`` and ``prior.txt``:
+
+- every egress LLR with the floating-point max-log MAP LLR of the cost
+  ``||y - H D x||^2 + (N0 / llr_scale) * sum of |L_A|`` over the bits that
+  disagree with their a priori LLR, scaled to LLR LSBs, less the a priori
+  LLR in extrinsic output, and clipped but not rounded. The script finds
+  it with its own search, built like that of ``accuracy.py``. The
+  figure is a check for extrinsic output and printed for posterior output;
+- in posterior output, the hard decisions with floating-point MAP: the sign
+  of every non-zero egress LLR, and the fixed-point exhaustive MAP
+  hypothesis on every bit, must both match on 99.9 percent of vectors;
+- every vector with the fixed-point exhaustive MAP over the model's context
+  and ``z``, with the script's own penalties, weight and widening: the
+  egress bytes must equal its LLRs. A bit whose counter lies at the clip
+  distance ``C'`` may also go out as ``sigma * clip``, the other form that
+  :doc:`detection` allows, and the script counts such bits;
+- the nodes field of each completion record, which must be below 65535.
+
+Before it counts, the script compares its float search with
+``floatref.ExhaustiveMap``, its fixed-point search with the model's
+``search.exhaustive_record`` and its weight with the model's ``prior_w`` on
+the first three vectors. Run a case after ``make tb cases``:
+
+.. code-block:: sh
+
+   python3 dv/model/prior_accuracy.py build/cases/prior_accuracy_64qam_8db_extrinsic
+
+``python3 dv/model/prior_accuracy.py --model`` runs the model alone at the
+four points in both modes against the same references, as
+``make model-selftest`` does.
 
 Regression
 ----------
