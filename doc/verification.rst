@@ -508,6 +508,17 @@ contain and where each item is checked.
        (11), each followed by a good a priori job, one-beat and two-beat
        vectors
      - completion code and fault, error beat, next job bit-exact
+   * - a priori error ties (``prior_ties_streams_first``,
+       ``prior_ties_channel_first``)
+     - a missing a priori frame with a read error on channel 0 and with a
+       missing ingress frame; an a priori frame short by the vectors of
+       channel 1 with a read or pivot error on channel 1 and with an
+       ingress frame short at the same count; an a priori frame and an
+       ingress frame both without TLAST; once with the stream errors seen
+       first (reads of 2000 cycles) and once with the channel errors first
+       (streams 6000 cycles late)
+     - completion code and fault (3, 5, 3, 4, 6 and 7), next job
+       bit-exact
    * - a priori jobs stopped before their first vector
        (``prior_stopped_before_first``)
      - a malformed descriptor (also the flag in a downlink job and
