@@ -500,6 +500,7 @@ def reset_after_job(builder, definition):
     c.apb_write(reg.DESC_TAIL, len(plans))
     c.apb_write(reg.CTRL, 1)
     builder.start_streams()
+    abort_points(builder, plans)
     c.apb_poll(reg.CPL_TAIL, len(plans), 0xFFFF, timeout)
     c.command("wait", definition.get("reset_after", 50))
     builder.restart(definition.get("reset_cycles", 4), SECOND_DESC_BASE, SECOND_CPL_BASE)
@@ -904,7 +905,8 @@ def held_abort_expectations(builder, plan):
     desc = plan.descriptor
     c.egress_any_frame(1, beats_per_vector(desc) * desc.vectors + 1)
     completion = result.completion
-    aborted = dsc.Completion(completion.seq, completion.tag, dsc.CODE_ABORTED, desc.direction)
+    aborted = dsc.Completion(completion.seq, completion.tag, dsc.CODE_ABORTED, desc.direction,
+                             prior=desc.prior, posterior=desc.prior and desc.posterior)
     mask = bytearray(b"\xff" * dsc.RECORD_BYTES)
     mask[0x0C:0x18] = bytes(12)
     c.expect_word(builder.cpl_base + 32 * builder.cpl_slot, int.from_bytes(aborted.pack(), "little"),

@@ -469,7 +469,8 @@ class CaseBuilder:
             raise ValueError("a timed abort needs a job that would otherwise complete")
         self.case.egress_any(0, per_vector * desc.vectors)
         self.case.egress_beat(bytes(32), 1, 1, 0xFFFFFFFF)
-        aborted = dsc.Completion(completion.seq, completion.tag, dsc.CODE_ABORTED, desc.direction)
+        aborted = dsc.Completion(completion.seq, completion.tag, dsc.CODE_ABORTED, desc.direction,
+                                 prior=desc.prior, posterior=desc.prior and desc.posterior)
         mask = bytearray(b"\xff" * dsc.RECORD_BYTES)
         mask[0x0C:0x18] = bytes(12)
         self.case.expect_word(
