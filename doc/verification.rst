@@ -502,6 +502,12 @@ contain and where each item is checked.
      - egress beats; the case writer checks that the model gives an
        extrinsic LLR of 20 and a posterior LLR of 20 plus the a priori
        LLR, clipped, on that bit
+   * - capped widening (``prior_widening_capped``)
+     - extrinsic jobs whose widening ``rnd(A_max * prior_w, 8)`` reaches
+       2^24 - 1, with the clip distance saturated and below its limit, each
+       followed by a posterior job with the same stimulus
+     - egress beats; the case writer checks that some vectors have their
+       widening held
    * - a priori frame errors (``prior_errors``)
      - prior tag (9), prior short after a whole vector, inside a vector and
        by a start marker (10), prior long without TLAST and with extra beats

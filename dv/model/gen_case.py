@@ -1135,6 +1135,21 @@ RECIPES = {
 }
 
 
+def count_capped_widenings(builder):
+    """Vectors of extrinsic a priori jobs whose widening Wa is held at 2^24 - 1."""
+    capped = 0
+    datapath = Datapath()
+    for plan in builder.ring:
+        desc = plan.descriptor
+        if not (desc.uplink and desc.prior and not desc.posterior and plan.prior_llrs and plan.result):
+            continue
+        for vector in range(plan.result.vectors_run):
+            context = datapath.preprocess(desc, plan.channels[vector // desc.group])
+            largest = max(min(abs(value), 127) for value in plan.prior_llrs[vector])
+            capped += int((largest * context.prior_w + 128) >> 8 >= (1 << 24) - 1)
+    return capped
+
+
 def summarize_traces(builder, definition=None):
     traces = builder.take_traces()
     if not traces:
@@ -1158,6 +1173,11 @@ def generate(path, out_root):
     recipe = RECIPES[definition.get("recipe", "jobs")]
     started = time.time()
     recipe(builder, definition)
+    if definition.get("expect_widening_capped"):
+        capped = count_capped_widenings(builder)
+        if not capped:
+            raise CaseError(f"{name}: no vector has its widening held at 2^24 - 1, which the case is meant to show")
+        builder.case.note(f"{capped} vectors of the extrinsic jobs have their widening Wa held at 2^24 - 1.")
     summarize_traces(builder, definition)
     folder = builder.case.write(out_root)
     print(f"{name}: {len(builder.case.egress)} egress lines, {len(builder.case.ingress)} ingress lines, "
