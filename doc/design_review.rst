@@ -6,7 +6,9 @@ requirements and the plan. Each row below is a fault they showed with a
 concrete case, the fix taken into the plan or the specification, and the test
 or run that covers it. Each test named is in ``dv/tests/regression.list``.
 Rows 13 to 17 came from a second reading of the plan, and row 18 was found in
-the unit constraints after release 1.0.
+the unit constraints after release 1.0. Rows 19 to 27 came from the review of
+the plan for a priori LLRs, and rows 28 and 29 were found while that mode was
+specified.
 
 .. list-table::
    :header-rows: 1
@@ -179,3 +181,111 @@ the unit constraints after release 1.0.
      - The unit layouts with the new budgets (``make pnr-<unit>``): ten of
        the eleven units pass. The engine misses by 66.8 ps at WC on its
        far inputs, a known issue (Synthesis and layout, Layout).
+   * - 19
+     - 3 layers 64-QAM, orthogonal channel, one lattice step worth 20 LLR
+       LSB, clip 127, T = 16, no cap, and an a priori LLR of +100 that
+       agrees with the root's I sign bit. The 16th tuple entry sets the
+       radius at 100, the sibling that flips that bit lies at 120 and is
+       never visited, so the bit's extrinsic LLR comes out 127 instead of 20.
+     - serious
+     - With extrinsic output the radius and the clip distance are widened by
+       ``Wa = rnd(Amax * w, 8)`` (:doc:`detection`, A priori LLRs, Radius).
+     - ``unit_tse_prior`` (this case and five variants, with a larger
+       a priori LLR that only the widening keeps exact),
+       ``top_prior_tuple_radius``, ``model_prior_check``, and the extrinsic
+       ``top_prior_accuracy_*`` runs
+   * - 20
+     - An a priori job aborted before its a priori frame arrives leaves the
+       frame at the port. Plain jobs never take it, and the job 256 jobs
+       later, with the same 8-bit tag, takes it as its own.
+     - serious
+     - Every job drops a priori frames older than its own, and a plain job
+       also drops a frame with its own tag (:doc:`interface`, A priori
+       stream).
+     - ``top_prior_abort_waiting`` (aborted while waiting for its a priori,
+       two plain jobs, then an a priori job), ``top_prior_stopped_before_first``,
+       ``unit_prior`` and ``model_prior_stream``
+   * - 21
+     - A block exponent of 2 divides the LLR scale by 4. Shifting the a
+       priori weight the same way weighs every penalty 16 times too little,
+       while a zero a priori still passes every check.
+     - serious
+     - The weight moves with the clip distance, so that weight times scale
+       is 1 on every channel (:doc:`preprocessing`, Job constants).
+     - ``top_prior_exponent_steps``, ``unit_gram_chol_exact`` (the weight
+       against the model and against N0 / scale times 4^-exp over block
+       exponents from -8 to 18), and the ``top_prior_accuracy_*`` runs
+   * - 22
+     - A capped search leaves a bit with no counter-hypothesis. Treating it
+       as a posterior just beyond the clip gives an extrinsic LLR of
+       128 - 100 = 28 for an a priori LLR of +100, where the exact value is
+       at least 127.
+     - serious
+     - Such a bit gets the clip value with the sign of its hypothesis in
+       both output modes (:doc:`dispatch`, Soft output).
+     - ``top_prior_corner_cap_without_counters`` (both modes, strong a
+       priori LLRs) and ``unit_soft_output``
+   * - 23
+     - A store of a priori LLRs indexed by reorder slot and freed at the
+       soft output makes vector v wait at admission for the soft output of
+       vector v - 128, which at 4 layers adds the admission-to-hand-off
+       latency to a slot hold of 227 against a 281.6-cycle window.
+     - serious
+     - A 128-vector FIFO in vector order, popped at hand-off, and a copy
+       written at hand-off into a store indexed by the reorder slot
+       (:doc:`dispatch`, A priori LLRs).
+     - the a priori rate runs with their slot-hold figures,
+       ``top_prior_rate_*`` and ``top_prior_slot_hold_*``
+   * - 24
+     - Posterior output widened the radius as extrinsic output does, and so
+       spent capped nodes on counters that it never needs.
+     - minor
+     - Only extrinsic output widens the radius.
+     - the rate runs in both output modes (``top_prior_rate_*``)
+   * - 25
+     - An a priori job with an LLR scale of zero has no defined weight.
+     - minor
+     - It is a malformed descriptor, as every uplink job with a zero LLR
+       scale already is.
+     - ``unit_ctrl`` (every flags byte and the flag bits next to other
+       broken fields against the job model) and
+       ``top_prior_stopped_before_first``
+   * - 26
+     - Clearing the a priori stores at a job's end cannot clear a macro,
+       whose rows are unknown after reset.
+     - minor
+     - Plain jobs hand the engines zero LLRs and never read the stores, and
+       the FIFO is emptied by its pointers.
+     - ``top_prior_plain_after_abort_and_reset``, ``unit_dispatch`` (a plain
+       job after a priori ones) and ``unit_soft_output`` (plain and
+       posterior jobs over stale rows)
+   * - 27
+     - Penalties, the widened radius, a second metric per level and the
+       staged start grow the engine's metrics and storage.
+     - minor
+     - The widths follow from the largest a priori LLR, clip and weight:
+       31-bit penalties, 40-bit metrics and 25-bit differences
+       (:doc:`detection`, Metric).
+     - ``unit_tse_prior`` (weights up to 2^32 - 1 and the widening at and
+       past its limit, with the engine's bound assertions),
+       ``model_prior_check`` (widths) and ``top_prior_widening_capped``
+   * - 28
+     - A kept prior tag or prior short code stops the ingress from being
+       read, so a stream tag or stream short error at the same stop, which
+       has the lower code, is raised only if the ingress was seen first.
+       The code then depends on the order of detection.
+     - serious
+     - While the kept code is 9 or 10 the ingress frame is still read up to
+       the vector at the stop, and the error beat waits for that check
+       (:doc:`interface`, Errors).
+     - ``top_prior_ties_streams_first``, ``top_prior_ties_channel_first``,
+       ``unit_stream`` and ``unit_ctrl``
+   * - 29
+     - With an LLR clip of 32 and a large clip distance, a penalty
+       saturated at 2^24 - 1 is worth 82 LSB instead of 127, and a bit with
+       a channel LLR of -100 and an a priori LLR of +127 is decided as 1.
+     - serious
+     - Penalties are never saturated (below 2^31); only the widening is,
+       and the detection chapter says what that costs.
+     - ``unit_tse_prior`` (extreme weights), ``model_prior_check`` and the
+       floating-point checks of ``model_selftest_full``
