@@ -3,8 +3,10 @@
 A soft-output MIMO detector and regularized zero-forcing precoder for a
 32-antenna, 8-layer TDD base station, in SystemVerilog for one 333 MHz clock
 (ASAP7). In uplink slots it turns received subcarriers into 8-bit LLRs with
-twelve tuple-search sphere-detection engines. In downlink slots it turns
-layer symbols into antenna samples with the same channel preprocessing.
+twelve tuple-search sphere-detection engines, and it can take a priori
+LLRs from a channel decoder and return extrinsic or posterior LLRs for
+iterative detection and decoding. In downlink slots it turns layer symbols
+into antenna samples with the same channel preprocessing.
 
 ```
  APB ──> kur_regs ──> kur_job ─────────────────────────────┐ completion, irq
@@ -15,8 +17,10 @@ layer symbols into antenna samples with the same channel preprocessing.
  s_axis ──> kur_stream ──┴─> admission ──> kur_mac_array ──> kur_trisolve ──> kur_dispatch
             (128-vector buffer)             (UL: D H^H y)     (UL: R^H z = b)  (ledger, ROB)
                                                                   │        ^
+ s_axis_prior ──> kur_prior (128-vector FIFO) ─── a priori LLRs ──┤        │
                                                                   v        │
  m_axis <── kur_stream <── reorder buffer <── kur_soft_output <── kur_tse x12
+                                           (slot store)
 ```
 
 ## Features
@@ -35,6 +39,11 @@ layer symbols into antenna samples with the same channel preprocessing.
   reorder buffer that releases LLRs in input order.
 - Per-job error codes with stop positions, abort by job sequence number,
   and stream resynchronization by start markers.
+- A priori LLRs per job: a 256-bit AXI4-Stream port with the same framing,
+  a 128-vector FIFO, penalties in every metric with the radius widened for
+  extrinsic output, leaf searches over every level with penalties, and
+  extrinsic or posterior LLRs by descriptor. Plain jobs and the downlink
+  give exactly the results of release 1.0.
 
 ## Documents
 
@@ -102,6 +111,11 @@ layout, and `tools/README.rst` lists the tools behind each step.
 | precoder EVM against a floating-point regularized zero-forcing precoder, condition number up to 30 | at most -40 dB | -60.1 dB worst | `make test` (`unit_linear`) |
 | Gram and Cholesky results against the reference model, 217 channels | bit-exact | bit-exact | `make test` (`unit_gram_chol_exact`) |
 | engine against fixed-point exhaustive ML and clipped max-log with no cap | equal | equal | `make test` (`unit_tse_big`) |
+| a priori, uplink 8 layers 64-QAM, 32 antennas, budget 48, channel every 96 vectors, 16,384 vectors, a priori stream always valid, a priori information 0.5 | at most 4.4 cycles a vector | extrinsic 4.129, 100.0 % of vectors at their cap, longest slot hold 326 cycles (bound 450.56); posterior 4.132, 97.7 % at their cap, hold 400; bit-exact | `make test` (`top_prior_rate_ul_8x64_*`, `top_prior_slot_hold_ul_8x64_*`) |
+| a priori, uplink 4 layers 64-QAM, budget 24, same conditions | at most 2.2 | extrinsic 2.112, 100.0 % at their cap, hold 176 (bound 225.28); posterior 2.117, 97.9 % at their cap, hold 193; bit-exact | `make test` (`top_prior_rate_ul_4x64_*`, `top_prior_slot_hold_ul_4x64_*`) |
+| a priori accuracy, T = 16 no cap, a priori LLRs at an a priori information of 0.5, 8 antennas, 10,000 vectors a point and mode: 4 layers 16-QAM at 3 and 8 dB, 3 layers 64-QAM at 8 and 14 dB | at least 99 % of extrinsic LLRs within 2 LSB of floating-point max-log; posterior hard decisions equal to floating-point max-log MAP on at least 99.9 % of vectors | extrinsic: 100.000 % within 2 LSB at all four points (largest error 0.51, 0.52, 0.53 and 0.60 LSB); posterior hard decisions: 100 %, 100 %, 99.99 % and 100 % | `make test` (`top_prior_accuracy_*`) |
+| same eight runs, block egress against the fixed-point exhaustive MAP result | equal on every vector | equal on all 80,000 vectors | `make test` (`top_prior_accuracy_*`) |
+| engine with a priori LLRs against fixed-point exhaustive MAP (no cap) and its own reference, both output modes, weights up to their largest value | equal, no metric past its width | 1,560 records bit-exact (1,512 with a priori LLRs, 36 aborted), 288 exhaustive checks, no bound assertion fired | `make test` (`unit_tse_prior`, `unit_tse_prior_big`) |
 | starts that wait in the engine's hand-off register behind a refused result record, with every vector bit-exact | a directed case that makes it happen many times | 75 in the engine bench's two wait cases (against 1 in 354 starts before); 60 a run at the top level with the testbench stalling the result path (the case fails below 40) | `make test` (`unit_tse`, `top_corner_result_fifo_full`) |
 | RTL line and branch coverage over the regression and unit benches | at least 90 % | 97.6 % of lines and 95.8 % of branches before exclusions; 99.5 % and 99.3 % after 74 excluded points, each with its reason; 69 of 69 cover points hit | `make coverage` |
 | proofs of the dispatcher, ledger and reorder buffer (4-entry buffer, 2 engines) | pass | safety and progress pass bounded at 16 cycles and every cover is reached within 13 (`make formal`, 390 s on one core); safety proved unbounded by k-induction (`make formal-induction`, 826 s) | `make formal`, `make formal-induction` |
@@ -191,9 +205,10 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
 
 ## Release
 
-This is release 1.0, which the version register reads (`VERSION` =
-0x00010000). Every feature of the requirements is built and runs at the
-top level, the measured results above name the make target behind each
-figure, and none of the known issues is a data corruption or a hang. Not
-run for the release: the top-level case on the full-size netlist (see known
-issues).
+The version register reads release 1.0 (`VERSION` = 0x00010000). Every
+feature of the requirements is built and runs at the top level, the
+measured results above name the make target behind each figure, and none of
+the known issues is a data corruption or a hang. Not run for release 1.0:
+the top-level case on the full-size netlist (see known issues). The a priori
+mode is built and runs at the top level, but its layouts, gate-level runs
+and mutant rows are not done yet, so it is not part of a release.
