@@ -115,7 +115,7 @@ layout, and `tools/README.rst` lists the tools behind each step.
 | a priori, uplink 4 layers 64-QAM, budget 24, same conditions | at most 2.2 | extrinsic 2.112, 100.0 % at their cap, hold 176 (bound 225.28); posterior 2.117, 97.9 % at their cap, hold 193; bit-exact | `make test` (`top_prior_rate_ul_4x64_*`, `top_prior_slot_hold_ul_4x64_*`) |
 | a priori accuracy, T = 16 no cap, a priori LLRs at an a priori information of 0.5, 8 antennas, 10,000 vectors a point and mode: 4 layers 16-QAM at 3 and 8 dB, 3 layers 64-QAM at 8 and 14 dB | at least 99 % of extrinsic LLRs within 2 LSB of floating-point max-log; posterior hard decisions equal to floating-point max-log MAP on at least 99.9 % of vectors | extrinsic: 100.000 % within 2 LSB at all four points (largest error 0.51, 0.52, 0.53 and 0.60 LSB); posterior hard decisions: 100 %, 100 %, 99.99 % and 100 % | `make test` (`top_prior_accuracy_*`) |
 | same eight runs, block egress against the fixed-point exhaustive MAP result | equal on every vector | equal on all 80,000 vectors | `make test` (`top_prior_accuracy_*`) |
-| engine with a priori LLRs against fixed-point exhaustive MAP (no cap) and its own reference, both output modes, weights up to their largest value | equal, no metric past its width | 1,560 records bit-exact (1,512 with a priori LLRs, 36 aborted), 288 exhaustive checks, no bound assertion fired | `make test` (`unit_tse_prior`, `unit_tse_prior_big`) |
+| engine with a priori LLRs against fixed-point exhaustive MAP (no cap) and its own reference, both output modes, weights up to their largest value | equal, no metric past its width | 1,560 records bit-exact (1,512 with a priori LLRs, 72 aborted), 288 exhaustive and invariant checks, no bound assertion fired | `make test` (`unit_tse_prior`, `unit_tse_prior_big`) |
 | starts that wait in the engine's hand-off register behind a refused result record, with every vector bit-exact | a directed case that makes it happen many times | 75 in the engine bench's two wait cases (against 1 in 354 starts before); 60 a run at the top level with the testbench stalling the result path (the case fails below 40) | `make test` (`unit_tse`, `top_corner_result_fifo_full`) |
 | RTL line and branch coverage over the regression and unit benches | at least 90 % | 97.6 % of lines and 95.8 % of branches before exclusions; 99.5 % and 99.3 % after 74 excluded points, each with its reason; 69 of 69 cover points hit | `make coverage` |
 | proofs of the dispatcher, ledger and reorder buffer (4-entry buffer, 2 engines) | pass | safety and progress pass bounded at 16 cycles and every cover is reached within 13 (`make formal`, 390 s on one core); safety proved unbounded by k-induction (`make formal-induction`, 826 s) | `make formal`, `make formal-induction` |
