@@ -121,7 +121,7 @@ layout, and `tools/README.rst` lists the tools behind each step.
 | proofs of the dispatcher, ledger and reorder buffer (4-entry buffer, 2 engines) | pass | safety and progress pass bounded at 16 cycles and every cover is reached within 13 (`make formal`, 390 s on one core); safety proved unbounded by k-induction (`make formal-induction`, 826 s) | `make formal`, `make formal-induction` |
 | one-line RTL faults | every row killed, proved or one of two waivers | 22 killed, 6 proved, 2 waived, 2 removed, none open; the proof method caught 4 of 4 control faults | `make mutants` |
 | CI run time, `.ci/run` on a clean clone with an empty HOME | at most 70 minutes on two cores (`taskset -c 0,1`), about 30 on eight | measured before the crossing constraints and the new cases: two cores: 2,761 s (test 1,593, coverage 168, mutants 997, with formal 1,001 and lint 279 beside them); 8 cores: 1,066 s (test 785, coverage 77, mutants 201, formal 562 beside them) | `.ci/run` |
-| whole block at the ASAP7 slow corner, 3.0 ns | no negative slack | 3,743,832 cells (the twelve engines 2,952,756); worst setup slack +11 ps by the layout estimate (dispatcher's ledger); -454 ps by netlist timing (Gram and Cholesky unit), which is pessimistic | `make synth` |
+| whole block at the ASAP7 slow corner, 3.0 ns, with the a priori mode | no negative slack | 4,736,143 cells (the twelve engines 3,925,188, the a priori unit 10,048); worst setup slack -40 ps by the layout estimate (the job unit's code through the stream unit's egress commit and back, see known issues); -471 ps by netlist timing (Gram and Cholesky unit), which is pessimistic. Before the a priori mode: 3,743,832 cells, +11 ps | `make synth` |
 | unit layouts, WC and BC corners, 3.0 ns, one engine and every other unit at full size, each against the crossing budgets of `syn/crossings.tcl` | every net routed, no DRC, no negative slack, routed netlist equal to RTL | 10 of 11 units pass every check; the engine (290,975 cells) misses setup at WC by 66.8 ps (see known issues), and passes every other check; worst passing WC setup slack +18.1 ps (`kur_gram_chol`), worst hold slack +13.7 ps (the engine, BC); figures and the revision of each layout in `syn/README.rst` | `make pnr` (`make pnr-<unit>`) |
 | block netlist with two engines, `ul_smoke` from random state | egress bit-exact | 33 of 33 checks, egress bit-exact | `make gate-top GATE_SIZE=reduced` |
 | block netlist from unknown state, full size and with two engines | every control output known after reset | 72 of 72 checks on each; 72 of 72 fail on each with the reset held off | `make gate-reset`, `make gate-reset GATE_SIZE=reduced` |
@@ -141,10 +141,17 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   to three cycles to a hold, and the shorter result path took back two. At
   8 layers it is 435 against 450.56. The rates stay within their targets,
   and no result depends on the hold, because caps depend only on the data.
-- The whole block meets 3.0 ns by the layout estimate of `make synth` with
-  11 ps to spare. Earlier runs missed by 30 to 60 ps, each time in another
-  unit, so the margin is thin. By netlist timing (ideal clock, wires from
-  the area) the Gram and Cholesky unit shows paths of -454 ps.
+- With the a priori mode the whole block misses 3.0 ns by 40 ps by the
+  layout estimate of `make synth`. The path runs from the job unit's kept
+  code through the stream unit's egress commit, which the check at a kept a
+  priori code loads further, back into the job unit. Register outputs of the
+  a priori unit, the stream unit and the dispatcher (`err_o`, `res_o`) miss
+  by 8 to 15 ps, and 253 register bits came out constant against 126
+  before (`syn/constant_registers.rst` lists the earlier 126 only). Before
+  the a priori mode the block met with 11 ps to spare, and earlier runs
+  missed by 30 to 60 ps, each time in another unit. By netlist timing
+  (ideal clock, wires from the area) the Gram and Cholesky unit shows paths
+  of -471 ps.
 - Gate-level simulation of the top-level case ran on a netlist of the block
   with two engines (`make synth-reduced`). That case on the
   1.28-million-cell netlist took 21 minutes and 11.2 GB, and at the ratio
@@ -202,6 +209,28 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   is cleared when an older vector in that slot leaves and may then hide a
   newer vector's write. That reading of the harness was found by reasoning
   and is not confirmed by a trace.
+
+- The a priori mode is not closed yet. The units whose RTL it changed
+  (`kur_prior`, which is new, the engine, the dispatcher, the soft-output
+  unit, the job unit, the stream unit and the Gram and Cholesky unit) have
+  not been laid out again, the gate-level runs have not been repeated, and
+  the mutant table has no rows on its lines yet. The layout figures above
+  are those of the RTL before it.
+- The dispatcher's proofs (`make formal`) tie the a priori FIFO head to
+  zero, because the harness's job has no a priori flag, so the pop, the
+  head and the slot-store write are checked in simulation only
+  (`unit_dispatch` and the top-level cases).
+- With extrinsic output the widening `Wa` saturates at 2^24 - 1 when a
+  priori LLRs are worth more than 256 metric units, which needs an LLR clip
+  below 127 or a saturated clip distance. A bit whose penalty then exceeds
+  `Wa` can have its extrinsic LLR clipped where the exact value is smaller
+  (`doc/detection.rst`, A priori LLRs). The model showed this on one LLR in
+  10,534 of a probe built to reach it (clip 38); no accuracy point reaches
+  it.
+- Synthesis's own netlist timing of the engine gives -209 ps on the new
+  penalty multiplier of the a priori stage, built as a ripple chain; the
+  layout estimate of the engine meets with 44 ps to spare
+  (`make synth-kur_tse`).
 
 ## Release
 
