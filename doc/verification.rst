@@ -179,9 +179,10 @@ the script commands in order:
      - asserts ``rst_ni`` for CYCLES cycles, block and models together
    * - ``stream_start``
      - lets the source send ``ingress.txt``; nothing is sent before it
-   * - ``prior_start``
+   * - ``prior_start`` or ``prior_start at_once``
      - lets the a priori source send ``prior.txt``; nothing is sent before
-       it
+       it. With ``at_once`` the next beat is offered without a random idle
+       cycle
    * - ``wait_prior BEATS MAXCYCLES``
      - waits until the block has accepted BEATS a priori beats since the
        last reset, fails after MAXCYCLES cycles
@@ -251,9 +252,9 @@ way for the source, which also stops until the next ``stream_start``, and in
 presenting, because no beat offered before a reset may reach the block after
 it, and the sink keeps its place. A source that has not been started since
 the last reset does not move at a reset, so the case writer marks
-``prior.txt`` only where the a priori source runs. A ``prior_start`` right
-after ``reset`` offers the next a priori beat in the first cycle after the
-release.
+``prior.txt`` only where the a priori source runs. A ``prior_start at_once``
+right after ``reset`` offers the next a priori beat in the first cycle after
+the release, and the run's cover line counts such beats.
 
 The source and the sink stop at a reset mark until the reset, and a beat
 that arrives while the sink stands at a mark fails. A run stopped by an

@@ -457,7 +457,7 @@ def recipe_reset(builder, definition):
     builder.restart(definition.get("reset_cycles", 4), SECOND_DESC_BASE, SECOND_CPL_BASE)
     if definition.get("prior_start_after_reset"):
         # The prior source offers its next beat from the first cycle after reset
-        c.command("prior_start")
+        c.command("prior_start", "at_once")
         builder.prior_running = True
         tail = definition.get("prior_stale_tail", 0)
         if tail:

@@ -37,6 +37,7 @@ module kur_axis_source
   bit started = 0;
   int unsigned gap_percent = 0;
   int unsigned gap_left = 0;
+  bit skip_idle = 0;
   longint unsigned random_state = 1;
 
   // Tallies for rate checks and cover points
@@ -51,6 +52,8 @@ module kur_axis_source
   int unsigned start_markers = 0;
   int unsigned resets_in_traffic = 0;
   int unsigned dropped_beats = 0;
+  int unsigned first_cycle_beats = 0;
+  int unsigned edges_since_release = 0;
 
   function automatic void configure(longint unsigned seed, int unsigned percent);
     random_state = seed_state(seed, RandomStream);
@@ -98,8 +101,11 @@ module kur_axis_source
     return total_beats;
   endfunction
 
-  function automatic void start();
+  // Start sending; at_once skips the random idle before the next beat, so
+  // that a start right after a reset offers a beat in the first cycle
+  function automatic void start(bit at_once = 0);
     started = 1;
+    skip_idle = at_once;
   endfunction
 
   function automatic bit finished();
@@ -166,9 +172,11 @@ module kur_axis_source
         if (started && position < items.size() && items[position].kind == ItemBeat) begin
           if (gap_left > 0) begin
             gap_left--;
-          end else if (chance(random_state, gap_percent)) begin
+          end else if (!skip_idle && chance(random_state, gap_percent)) begin
             random_idles++;
           end else begin
+            if (edges_since_release == 0) first_cycle_beats++;
+            skip_idle = 0;
             request.tvalid = 1'b1;
             request.tdata  = items[position].data;
             request.tlast  = items[position].last;
@@ -185,8 +193,6 @@ module kur_axis_source
   // rising edge after rst_ni rises, so the first edge after the release must
   // still see tready low.
 `ifndef SYNTHESIS
-  int unsigned edges_since_release = 0;
-
   always @(posedge clk_i) begin
     if (!rst_ni && reset_checks_armed && axis_rsp_i.tready !== 1'b0)
       check_failed(Name, $sformatf("%s tready is %b while rst_ni is low", Port, axis_rsp_i.tready));

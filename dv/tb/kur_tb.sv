@@ -510,6 +510,19 @@ module kur_tb;
     check_passed();
   endtask
 
+  // Start the prior source; at_once offers its next beat without a random idle
+  task automatic command_prior_start(string line);
+    string option;
+    if (word_count(line) == 1) begin
+      prior_source.start();
+    end else if (word_count(line) == 2 && $sscanf(line, "prior_start %s", option) == 1 &&
+                 option == "at_once") begin
+      prior_source.start(1);
+    end else begin
+      bad_command(line);
+    end
+  endtask
+
   // Prior beats accepted since the last reset, waited for or checked exactly
   task automatic command_wait_prior(string line);
     int unsigned beats;
@@ -754,6 +767,8 @@ module kur_tb;
     $display("cover: prior beats %0d of %0d, idles %0d, stalls %0d, start markers %0d",
              prior_source.beats_sent, prior_source.total_beats, prior_source.random_idles,
              prior_source.stalls, prior_source.start_markers);
+    $display("cover: prior beats offered in the first cycle after reset %0d",
+             prior_source.first_cycle_beats);
     $display("cover: egress beats %0d, frames %0d, error beats %0d, partial keep %0d, any %0d",
              sink.beats_seen, sink.frames, sink.error_beats, sink.partial_keeps, sink.any_beats);
     $display("cover: egress stalls %0d, interrupts %0d, resets %0d", sink.stalls, irq_edges,
@@ -883,7 +898,7 @@ module kur_tb;
         "result_stall": command_result_stall(lines[i]);
         "reset": command_reset(lines[i]);
         "stream_start": source.start();
-        "prior_start": prior_source.start();
+        "prior_start": command_prior_start(lines[i]);
         "wait_prior": command_wait_prior(lines[i]);
         "check_prior": command_check_prior(lines[i]);
         "drain": command_drain(lines[i]);

@@ -311,7 +311,7 @@ def prior_reset(root):
     case.egress.append("reset")
     case.prior_frame(0x12, 12, gap_every=5)
     case.script += [f"write {LOOP_SELECT:03x} 00000001", "prior_start", "wait_prior 12 5000",
-                    "reset 3", "prior_start", "wait 30", "check_prior 0",
+                    "reset 3", "prior_start at_once", "wait 30", "check_prior 0",
                     f"write {LOOP_SELECT:03x} 00000001", "drain 20000", "check_prior 12", "end"]
     case.write(root)
 
