@@ -546,7 +546,9 @@ contain and where each item is checked.
        a priori source then offers a stale tail of five beats from the
        first cycle after reset
      - a priori TREADY low in reset and at the first edge after it, jobs
-       after the reset bit-exact
+       after the reset bit-exact, also from random state in the four-state
+       simulator (``sim4_random_start_prior_reset_mid_traffic``, and
+       ``sim4_x_start_prior_errors`` from unknown state)
    * - a priori stream timing (``prior_ahead_128``, ``prior_stalled``)
      - the a priori stream 3000 cycles ahead of the samples; the a priori
        stream 4000 cycles late and stalled for 5000 cycles inside a
@@ -822,33 +824,50 @@ its longest slot hold against the bound of `Slot hold`_.
    python3 dv/model/gen_case.py dv/tests/cases/prior_rate_*.yaml --out build/cases
    build/tb/obj/kur_tb +case=build/cases/prior_rate_ul_8x64_extrinsic +slot_hold_check
 
+The figures below come from the ``top_prior_rate_*`` and
+``top_prior_slot_hold_*`` entries of ``make test``, run through
+``dv/run_tests.py --jobs 2`` after ``make tb cases``. Every run was
+bit-exact.
+
 .. list-table::
    :header-rows: 1
-   :widths: 34 14 12 40
+   :widths: 30 12 14 8 18 18
 
    * - Case
+     - Cycles
+     - Cycles a vector
      - Limit
-     - Budget
      - Vectors at their cap (case notes)
+     - Longest slot hold (cycles, bound)
    * - ``prior_rate_ul_8x64_extrinsic``
+     - 67,651
+     - 4.129
      - 4.4
-     - 48
      - 16,383 of 16,384 (100.0%)
+     - 326 (450.56)
    * - ``prior_rate_ul_8x64_posterior``
+     - 67,701
+     - 4.132
      - 4.4
-     - 48
      - 16,003 of 16,384 (97.7%)
+     - 400 (450.56)
    * - ``prior_rate_ul_4x64_extrinsic``
+     - 34,611
+     - 2.112
      - 2.2
-     - 24
      - 16,381 of 16,384 (100.0%)
+     - 176 (225.28)
    * - ``prior_rate_ul_4x64_posterior``
+     - 34,678
+     - 2.117
      - 2.2
-     - 24
      - 16,041 of 16,384 (97.9%)
+     - 193 (225.28)
 
 More vectors reach their cap than in the plain runs (80.4 and 70.9
-percent). The difference was not analyzed.
+percent), which was not analyzed. The mean node count equals the budget in
+both, and the rates lie within 0.02 cycles a vector of the plain runs'
+(4.139 and 2.132).
 
 Accuracy runs
 -------------
@@ -1143,6 +1162,81 @@ the first three vectors. Run a case after ``make tb cases``:
 four points in both modes against the same references, as
 ``make model-selftest`` does.
 
+Measured with the ``top_prior_accuracy_*`` entries of ``make test``, run
+through ``dv/run_tests.py --jobs 2`` after ``make tb cases``. Every run
+passed its testbench checks, so the egress was bit-exact with the model, and
+every job's node count stayed below 65535 (the largest was 37,068). The
+egress equals the fixed-point exhaustive MAP on all 80,000 vectors, and no
+bit needed the second form of a counter at ``C'``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 14 16 12 12
+
+   * - Case
+     - LLRs within 2 LSB (largest error)
+     - Float LLRs inside the clip
+     - Hard decisions equal to float MAP (posterior)
+     - Nodes a vector
+     - Processor time
+   * - ``prior_accuracy_16qam_3db_extrinsic``
+     - 100.000% (0.51)
+     - 80.2%
+     - 
+     - 221.4
+     - 336 s
+   * - ``prior_accuracy_16qam_3db_posterior``
+     - 100.000% (0.51)
+     - 76.4%
+     - 10,000 (100%)
+     - 136.2
+     - 240 s
+   * - ``prior_accuracy_16qam_8db_extrinsic``
+     - 100.000% (0.52)
+     - 30.9%
+     - 
+     - 28.4
+     - 74 s
+   * - ``prior_accuracy_16qam_8db_posterior``
+     - 100.000% (0.52)
+     - 23.7%
+     - 10,000 (100%)
+     - 17.9
+     - 63 s
+   * - ``prior_accuracy_64qam_8db_extrinsic``
+     - 100.000% (0.53)
+     - 68.3%
+     - 
+     - 124.3
+     - 195 s
+   * - ``prior_accuracy_64qam_8db_posterior``
+     - 100.000% (0.53)
+     - 65.2%
+     - 9,999 (99.99%)
+     - 82.9
+     - 149 s
+   * - ``prior_accuracy_64qam_14db_extrinsic``
+     - 100.000% (0.60)
+     - 26.6%
+     - 
+     - 16.4
+     - 70 s
+   * - ``prior_accuracy_64qam_14db_posterior``
+     - 100.000% (0.60)
+     - 20.7%
+     - 10,000 (100%)
+     - 11.1
+     - 68 s
+
+The within-2-LSB figure of a posterior case is printed and not checked,
+because the requirement applies to extrinsic LLRs. The hard decisions in the
+table are the fixed-point MAP hypotheses; the signs of the non-zero
+posterior LLRs on the egress equal floating-point MAP on all 40,000
+vectors. The one vector that differs (job 32, vector 239 of the 64-QAM 8 dB
+cases) has a floating-point posterior LLR of -0.004 on the differing bit,
+which the egress gives as 0 in posterior output. Simulation takes most of
+the time: 320 of the 336 s of the 16-QAM 3 dB extrinsic case.
+
 Regression
 ----------
 
@@ -1196,6 +1290,12 @@ with the totals. The log of each entry is in ``build/tests/``. To run some
 entries on their own, add ``--only TEXT`` to the command that ``make test``
 prints. Such a run replaces the coverage data, and ``make coverage`` refuses
 them until a full ``make test`` has run.
+
+A run of every entry through ``dv/run_tests.py --jobs 2``, after ``make tb
+cases``, took 1,647 s and 3,593 s of processor time. The 37 a priori entries
+(``top_prior_*``, 33 runs) took 1,365 s of it, 1,195 s in the eight accuracy
+runs. Writing their cases adds about 175 s of processor time to ``make
+cases``, mostly in the accuracy and rate cases.
 
 CI runs ``.ci/run``. It starts ``make formal`` and ``make lint`` at a
 lower priority beside the other steps, because each uses one core at a time,
