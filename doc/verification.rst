@@ -541,6 +541,15 @@ contain and where each item is checked.
        reset
      - code 8 and the error beat, stop 0 and nothing emitted when the
        abort comes before the a priori, later jobs bit-exact
+   * - aborts that meet a priori codes (``prior_abort_ties``)
+     - an abort while a job with a missing a priori frame waits for its
+       vector 0 on the ingress (tie with code 9 at 0), an abort after 8
+       vectors while a job whose a priori frame is short after them waits
+       for the ingress of vector 8 (tie with code 10 at 8), and an abort
+       after 8 vectors while admission waits 10,000 cycles for the a
+       priori of vector 8
+     - code 8, fault 0 and emitted 0, 8 and 8, the vectors before each
+       abort and the next jobs bit-exact
    * - a priori port and reset (``prior_reset_mid_traffic``)
      - a reset while an a priori frame, samples and LLRs are in flight; the
        a priori source then offers a stale tail of five beats from the
