@@ -1304,8 +1304,9 @@ A run of every entry through ``dv/run_tests.py --jobs 2``, after ``make tb
 cases``, took 1,647 s and 3,593 s of processor time. The 37 a priori entries
 of that run (``top_prior_*``, 33 runs) took 1,365 s of it, 1,195 s in the
 eight accuracy runs. ``top_prior_abort_ties`` and the two four-state runs of
-a priori cases came later and take about 15 s more. Writing their cases adds about 155 s of processor time to ``make
-cases``, mostly in the accuracy and rate cases.
+a priori cases came later and take about 15 s more. Writing their cases
+adds about 155 s of processor time to ``make cases``, mostly in the accuracy
+and rate cases.
 
 CI runs ``.ci/run``. It starts ``make formal`` and ``make lint`` at a
 lower priority beside the other steps, because each uses one core at a time,
