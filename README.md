@@ -120,7 +120,7 @@ layout, and `tools/README.rst` lists the tools behind each step.
 | RTL line and branch coverage over the regression and unit benches | at least 90 % | 97.6 % of lines and 95.8 % of branches before exclusions; 99.5 % and 99.3 % after 74 excluded points, each with its reason; 69 of 69 cover points hit | `make coverage` |
 | proofs of the dispatcher, ledger and reorder buffer (4-entry buffer, 2 engines) | pass | safety and progress pass bounded at 16 cycles and every cover is reached within 13 (`make formal`, 390 s on one core); safety proved unbounded by k-induction (`make formal-induction`, 826 s) | `make formal`, `make formal-induction` |
 | one-line RTL faults | every row killed, proved or one of two waivers | 22 killed, 6 proved, 2 waived, 2 removed, none open; the proof method caught 4 of 4 control faults | `make mutants` |
-| CI run time, `.ci/run` on a clean clone with an empty HOME | at most 70 minutes on two cores (`taskset -c 0,1`), about 30 on eight | measured before the a priori mode and the crossing constraints: two cores: 2,761 s (test 1,593, coverage 168, mutants 997, with formal 1,001 and lint 279 beside them); 8 cores: 1,066 s (test 785, coverage 77, mutants 201, formal 562 beside them). With the a priori mode, every regression entry on two jobs (not pinned to two cores) took 1,647 s, of which the a priori entries 1,365 s | `.ci/run` |
+| CI run time, `.ci/run` on a clean clone with an empty HOME | at most 70 minutes on two cores (`taskset -c 0,1`), about 30 on eight | two cores, with the a priori mode: 2,827 s (elab 2, test 2,145, coverage 132, mutants 548, with formal 580 and lint 263 beside them), on the revision before this row was written. Eight cores, measured before the a priori mode: 1,066 s | `.ci/run` |
 | whole block at the ASAP7 slow corner, 3.0 ns, with the a priori mode | no negative slack | 4,736,143 cells (the twelve engines 3,925,188, the a priori unit 10,048); worst setup slack -40 ps by the layout estimate (the job unit's code through the stream unit's egress commit and back, see known issues); -471 ps by netlist timing (Gram and Cholesky unit), which is pessimistic. Before the a priori mode: 3,743,832 cells, +11 ps | `make synth` |
 | unit layouts, WC and BC corners, 3.0 ns, one engine and every other unit at full size, each against the crossing budgets of `syn/crossings.tcl` | every net routed, no DRC, no negative slack, routed netlist equal to RTL | 10 of 11 units pass every check; the engine (290,975 cells) misses setup at WC by 66.8 ps (see known issues), and passes every other check; worst passing WC setup slack +18.1 ps (`kur_gram_chol`), worst hold slack +13.7 ps (the engine, BC); figures and the revision of each layout in `syn/README.rst` | `make pnr` (`make pnr-<unit>`) |
 | block netlist with two engines, `ul_smoke` from random state | egress bit-exact | 33 of 33 checks, egress bit-exact | `make gate-top GATE_SIZE=reduced` |
@@ -216,6 +216,12 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   not been laid out again, the gate-level runs have not been repeated, and
   the mutant table has no rows on its lines yet. The layout figures above
   are those of the RTL before it.
+- The eight a priori accuracy runs write their coverage data, but `make
+  test` does not hand their script to the coverage step, so the coverage
+  figures leave them out. The test plan's cover points have none for the a
+  priori mode (skips, empty records, the widened radius, a start staged in
+  a path's last step); these events are counted in the engine bench's
+  case log only.
 - The dispatcher's proofs (`make formal`) tie the a priori FIFO head to
   zero, because the harness's job has no a priori flag, so the pop, the
   head and the slot-store write are checked in simulation only
