@@ -220,8 +220,8 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   test` does not hand their script to the coverage step, so the coverage
   figures leave them out. The test plan's cover points have none for the a
   priori mode (skips, empty records, the widened radius, a start staged in
-  a path's last step); these events are counted in the engine bench's
-  case log only.
+  a path's last step). The engine bench's case writer counts skips and
+  empty records in its reference model, not in the RTL.
 - The dispatcher's proofs (`make formal`) tie the a priori FIFO head to
   zero, because the harness's job has no a priori flag, so the pop, the
   head and the slot-store write are checked in simulation only
