@@ -33,7 +33,7 @@ package kur_ctrl_pkg;
   localparam logic [ApbAddrW-1:0] RegSaturated = 12'h090;
 
   localparam logic [ApbDataW-1:0] IdValue = 32'h4B55_524D;
-  localparam logic [ApbDataW-1:0] VersionValue = 32'h0001_0000;
+  localparam logic [ApbDataW-1:0] VersionValue = 32'h0001_0001;
 
   // Register fields
   localparam int unsigned CtrlEnableBit = 0;

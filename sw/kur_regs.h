@@ -33,7 +33,7 @@
 
 /* Reset values of the identification registers */
 #define KUR_ID_VALUE 0x4B55524Du
-#define KUR_VERSION_VALUE 0x00010000u
+#define KUR_VERSION_VALUE 0x00010001u
 #define KUR_VERSION_MAJOR(v) (((v) >> 16) & 0xFFFFu)
 #define KUR_VERSION_MINOR(v) ((v) & 0xFFFFu)
 

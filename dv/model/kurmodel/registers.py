@@ -67,7 +67,7 @@ class Register:
 
 REGISTERS = [
     Register("ID", ID, "RO", 0x4B55524D, 0),
-    Register("VERSION", VERSION, "RO", 0x00010000, 0),
+    Register("VERSION", VERSION, "RO", 0x00010001, 0),
     Register("CTRL", CTRL, "RW", 0, 0x1),
     Register("STATUS", STATUS, "RO", 0, 0),
     Register("ABORT", ABORT, "WO", 0, 0),
