@@ -6,7 +6,7 @@ task automatic case_reset_values();
   bit error;
   start_case("reset values");
   expect_reg(Id, 32'h4B55_524D, "ID");
-  expect_reg(Version, 32'h0001_0000, "VERSION");
+  expect_reg(Version, 32'h0001_0001, "VERSION");
   expect_reg(Ctrl, 0, "CTRL");
   expect_reg(Status, 0, "STATUS");
   expect_reg(Abort, 0, "ABORT read");
