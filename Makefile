@@ -84,7 +84,8 @@ test:
 	$(PYTHON) dv/run_tests.py --list dv/tests/regression.list \
 		--known dv/tests/known_failures.list --build $(BUILD)/tests --jobs $(JOBS) \
 		--prepare "$(MAKE) --no-print-directory -j 2 tb cases" --needs build/tb/obj/ --needs build/cases/ \
-		--testbench $(TB_BIN) --stamp $(TB_STAMP) --coverage-script dv/model/accuracy.py
+		--testbench $(TB_BIN) --stamp $(TB_STAMP) --coverage-script dv/model/accuracy.py \
+		--coverage-script dv/model/prior_accuracy.py
 
 # Line, branch and cover point coverage of the unit benches and of the top-level
 # runs of the last make test, which must have run on the current sources

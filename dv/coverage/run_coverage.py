@@ -204,6 +204,10 @@ def regression_data(folder, stamp, only):
         failed = {entry: result for entry, result in run["entries"].items() if result["verdict"]}
         if run["state"] == "kept":
             data = folder / "coverage" / run["data"]
+            # A run that gives data but is not expected to would go unnoticed without them
+            if name not in expected:
+                problems.append(f"{name} wrote coverage data, but no --coverage-script of make test names its "
+                                "script, so missing data from it would not be refused")
             if data.exists():
                 kept.append((name, data, run["command"]))
             else:
