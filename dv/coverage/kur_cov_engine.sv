@@ -2,6 +2,7 @@
 
 module kur_cov_engine
   import kur_pkg::*;
+  import kur_tse_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -14,7 +15,18 @@ module kur_cov_engine
     input logic [MaxBits-1:0] has_counter_i,
     input logic fifo_ready_i,
     input logic start_pending_i,
-    input logic turn_free_i
+    input logic turn_free_i,
+    input logic prior_i,
+    input logic [TupleCountW-1:0] tuple_i,
+    input logic visit_i,
+    input logic skip_i,
+    input metric_t full_i,
+    input metric_t radius_i,
+    input widening_t widen_i,
+    input path_t turn_i,
+    input logic staged_i,
+    input logic last_valid_i,
+    input path_t last_path_i
 );
 
   // Mask of the bits the job's vectors carry
@@ -54,5 +66,35 @@ module kur_cov_engine
   engine_start_waiting :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       $rose(start_pending_i) && !turn_free_i);
+
+  // Skipped child, and an aborted path that ends without a leaf
+  engine_skip :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) visit_i && skip_i);
+  engine_record_empty :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) end_i && !has_leaf_i);
+
+  // Visit that only the widening Wa lets in. Below T = 16 the radius is the
+  // smaller of two terms that both carry Wa, so the radius less Wa is the
+  // plain radius. At T = 16 the counter term does not carry it whole, so those
+  // jobs are left out.
+  logic widened_visit;
+
+  assign widened_visit = visit_i && !skip_i && (widen_i != '0) && (radius_i != MetricInf)
+      && (tuple_i != TupleCountW'(MaxTuple)) && (radius_i >= metric_t'(widen_i))
+      && (full_i >= radius_i - metric_t'(widen_i));
+
+  engine_widened_visit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) widened_visit);
+
+  // Start staged while the last step of the path that takes it is in its
+  // write-back stage. That path's turn comes next, and it reads the a priori
+  // store of the new vector from then on.
+  path_t next_turn;
+
+  assign next_turn = (turn_i == path_t'(Paths - 1)) ? '0 : turn_i + 1'b1;
+
+  engine_prior_start_in_last_step :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      prior_i && staged_i && last_valid_i && (last_path_i == next_turn));
 
 endmodule

@@ -151,6 +151,12 @@ module kur_cov_top
   cover property (@(posedge clk_i) disable iff (!rst_n) record_out && job_code == CodeStreamLong);
   code_aborted :
   cover property (@(posedge clk_i) disable iff (!rst_n) record_out && job_code == CodeAborted);
+  code_prior_tag :
+  cover property (@(posedge clk_i) disable iff (!rst_n) record_out && job_code == CodePriorTag);
+  code_prior_short :
+  cover property (@(posedge clk_i) disable iff (!rst_n) record_out && job_code == CodePriorShort);
+  code_prior_long :
+  cover property (@(posedge clk_i) disable iff (!rst_n) record_out && job_code == CodePriorLong);
 
   // A second error of a job whose stop lies below the kept one
   logic kept_event_code;
