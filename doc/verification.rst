@@ -1341,12 +1341,17 @@ root after the regression:
    make coverage
 
 Every passing regression run that starts the testbench counts, the long
-rate, accuracy and stress runs included. The coverage run of release 1.0
-left out the three rate cases, which add no point to the figures. The runs
-from a random initial state (``+verilator+rand+reset+2``) pass or fail as
-usual but are left out of the figures. Before their first reset they
-evaluate logic on register values the design cannot reach, and in this way
-they alone reach the two clamp arms of ``kur_tse_ctx.sv`` listed below.
+rate, accuracy and stress runs included. ``make test`` names each script
+that starts the testbench with its own ``--coverage-script`` option
+(``dv/model/accuracy.py`` and ``dv/model/prior_accuracy.py``), so the runner
+expects a database from the five accuracy runs and the eight a priori
+accuracy runs as from a direct run of the binary. The coverage run of
+release 1.0 left out the three rate cases, which add no point to the
+figures. The runs from a random initial state (``+verilator+rand+reset+2``)
+pass or fail as usual but are left out of the figures. Before their first
+reset they evaluate logic on register values the design cannot reach, and in
+this way they alone reach the two clamp arms of ``kur_tse_ctx.sv`` listed
+below.
 
 ``make coverage`` does not run the regression. Without
 ``build/tests/coverage/manifest.json`` it stops at once with a message that
@@ -1363,6 +1368,9 @@ The run passes when all of these hold, and it ends with
 - every regression run that starts the testbench has passed and left its
   database, or has failed only in known failures and is left out (the runs
   from a random initial state must pass and leave their database too);
+- no run has left a database that the runner did not expect, because a
+  missing database from such a run would go unnoticed (add its script with
+  ``--coverage-script``);
 - the regression ran every entry of the current ``dv/tests/regression.list``;
 - the testbench has not been built again since the regression, and every
   file of ``rtl/kur_top.f``, ``dv/tb/tb.f`` and ``dv/coverage/cov.f`` (the
@@ -1448,8 +1456,9 @@ code when lines are added above it and fails when the code changes. There
 are two kinds:
 
 - ``unreachable``: the code cannot run by design, such as the default arm of
-  a full case over an enum state, or a clamp whose condition the design
-  excludes;
+  a full case over an enum state, a clamp whose condition the design
+  excludes, or the arm of an assertion's check logic that runs only when the
+  assertion fails;
 - ``unmeasured``: Verilator 5.052 cannot count the arm. An arm that ends in a
   ``return`` statement always reads zero, even when it is taken, so the arms
   of functions written that way are excluded. They are not claimed as
@@ -1496,6 +1505,59 @@ the bus-functional models (see `Cover points`_) count as well.
      - ``apb_read_refused``, ``apb_write_refused``, ``w1c_meets_set``
    * - AXI traffic
      - ``axi_read_error``, ``axi_write_error``, ``dma_reads_full``
+   * - a priori detection
+     - ``engine_skip``, ``engine_widened_visit``,
+       ``engine_prior_start_in_last_step``, ``output_extrinsic``,
+       ``output_posterior``
+   * - a priori aborts
+     - ``engine_record_empty``
+   * - a priori frame errors
+     - ``code_prior_tag``, ``code_prior_short``, ``code_prior_long``
+   * - a priori jobs stopped before their first vector
+     - ``prior_older_frame_dropped``
+   * - a priori stream timing
+     - ``prior_fifo_full``
+
+The cover points of the a priori mode count these events:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Counted in a cycle in which
+   * - ``engine_skip``
+     - an engine launches a step whose selected child has a full metric at
+       or above the radius
+   * - ``engine_widened_visit``
+     - an engine visits a child whose full metric is below the radius and at
+       or above the radius less the path's ``Wa``, with ``Wa`` non-zero, the
+       radius finite and T below 16 (at T = 16 the counter term of the
+       radius does not carry the whole ``Wa``, so the difference is not the
+       plain radius)
+   * - ``engine_record_empty``
+     - an engine's path ends without a leaf
+   * - ``engine_prior_start_in_last_step``
+     - an a priori job's start is staged in an engine while the write-back
+       stage holds the last step of the path that takes it at the next turn
+   * - ``code_prior_tag`` to ``code_prior_long``
+     - a completion record with code 9, 10 or 11 is written
+   * - ``prior_older_frame_dropped``
+     - the a priori unit, seeking its job's frame, takes and drops the start
+       marker of a frame whose tag lies 1 to 127 below the job's
+   * - ``prior_fifo_full``
+     - the a priori unit holds 128 vectors taken and not yet popped
+   * - ``output_extrinsic``, ``output_posterior``
+     - a record of an a priori job leaves the soft-output unit for the
+       reorder buffer in that output mode
+
+The engine bench's case writer (``dv/unit/tse/gen_cases.py``) prints the
+skipped children of its reference model, which runs every search to its
+end, aborted ones included, and the bench prints the empty records that the
+model expects at the records it compares. The counts of the RTL are those of
+``engine_skip`` and ``engine_record_empty``, in the bench's database
+(``build/coverage/data/unit_tse.dat``) and in the top-level runs'
+databases.
 
 A cover point counts once in every cycle its condition holds, summed over
 the instances. To read one count from a run's database, add up its lines:
@@ -1512,11 +1574,12 @@ entries, and random initial state is a run option.
 Results
 ~~~~~~~
 
-The figures come from ``make coverage JOBS=2`` after ``make test JOBS=2``
-on 8 shared cores (157 checks, all passing). They take the data of 77
-top-level runs of the regression and of the 9 unit benches. The step took
-418 s and 774 s of processor time with the unit benches built from scratch,
-nearly all of it in those builds, and 25 s once they were built.
+The figures come from ``make coverage JOBS=3`` after ``make test JOBS=3``
+on 8 shared cores (203 checks, all passing). They take the data of 110
+top-level runs of the regression, the eight a priori accuracy runs
+included, and of the 11 unit benches. The step took 105 s and 235 s of
+processor time with the unit benches built from scratch, and 55 s once they
+were built. The regression took 1,354 s on 3 jobs.
 
 The top-level build (``make tb``) took 691 s and 996 s of processor time on
 2 jobs. Built with coverage, the testbench takes 1.5 to 1.6 times the
@@ -1532,19 +1595,20 @@ against 24 s, 34 s against 21 s and 55 s against 36 s).
    * - Figure
      - Lines
      - Branches
-   * - RTL after exclusions
-     - 3,137 of 3,153 (99.5%)
-     - 1,234 of 1,243 (99.3%)
+   * - RTL after exclusions (84 points in 26 regions)
+     - 3,604 of 3,620 (99.6%)
+     - 1,397 of 1,406 (99.4%)
    * - RTL without exclusions
-     - 3,141 of 3,217 (97.6%)
-     - 1,262 of 1,317 (95.8%)
+     - 3,609 of 3,693 (97.7%)
+     - 1,430 of 1,490 (96.0%)
    * - cover points
-     - 69 of 69 hit
+     - 80 of 80 hit
      -
 
 Every RTL file reaches 90 percent of its lines. Only ``kur_tse_ctx.sv`` stays
-below 90 percent of its branches (13 of 15). These are the points that no
-run reaches:
+below 90 percent of its branches (15 of 17). The a priori unit
+(``kur_prior.sv``) reaches 195 of 195 lines and 99 of 99 branches. These are
+the points that no run reaches:
 
 .. list-table::
    :header-rows: 1
@@ -1578,6 +1642,16 @@ run reaches:
        Only the runs from a random initial state leave it, before their
        first reset.
      - the same kind of proof from the preprocessing formats
+
+In the engine bench of this run the case writer gave 18,686 skipped
+children and ``engine_skip`` counted 18,660. The difference was not traced
+vector by vector. Its likely cause is the aborted searches, which the model
+counts to their end and the RTL ends at the abort. The bench's 36 empty
+records equal the count of ``engine_record_empty``. Of the a priori cover
+points, ``code_prior_tag`` (1 hit), ``code_prior_long`` (2),
+``code_prior_short`` (4) and ``prior_older_frame_dropped`` (4 at the top
+level, in ``top_prior_errors``, ``top_prior_abort_waiting`` and
+``top_prior_stopped_before_first``) are the rarest.
 
 Formal proofs
 -------------
