@@ -1378,6 +1378,10 @@ The run passes when all of these hold, and it ends with
 - lines and branches of the RTL, summed over every file after exclusions,
   reach 90 percent each;
 - every cover point has been hit at least once;
+- the engine bench's counts of ``engine_widened_visit`` and ``engine_skip``
+  agree with the engine model's over the same stimulus
+  (``dv/coverage/engine_counts.py``), where only the events of aborted
+  vectors, whose search the RTL ends at the abort, may be missing;
 - every exclusion still matches its code;
 - no unit bench source has changed since the build that ran it started.
 
@@ -1557,7 +1561,10 @@ end, aborted ones included, and the bench prints the empty records that the
 model expects at the records it compares. The counts of the RTL are those of
 ``engine_skip`` and ``engine_record_empty``, in the bench's database
 (``build/coverage/data/unit_tse.dat``) and in the top-level runs'
-databases.
+databases. ``dv/coverage/engine_counts.py`` runs the case writer's model
+with the coverage run's arguments from ``dv/coverage/units.list``, counts
+the skips and the visits that only ``Wa`` admits in the searches behind the
+written records, and compares them with the bench's database.
 
 A cover point counts once in every cycle its condition holds, summed over
 the instances. To read one count from a run's database, add up its lines:
@@ -1575,11 +1582,18 @@ Results
 ~~~~~~~
 
 The figures come from ``make coverage JOBS=3`` after ``make test JOBS=3``
-on 8 shared cores (203 checks, all passing). They take the data of 110
+on 8 shared cores (204 checks, all passing). They take the data of 110
 top-level runs of the regression, the eight a priori accuracy runs
-included, and of the 11 unit benches. The step took 105 s and 235 s of
-processor time with the unit benches built from scratch, and 55 s once they
-were built. The regression took 1,354 s on 3 jobs.
+included, and of the 11 unit benches. The step took 74 s with the unit
+benches already built, 9 s of it in the engine count check. With the unit
+benches built from scratch and before that check was added, it took 105 s
+and 235 s of processor time. The regression took 1,354 s on 3 jobs.
+
+On two cores (``taskset -c 0,1``, ``JOBS=2``) with the compiler cache off,
+the step took 194 s before the engine count check was added. The coverage
+scripts and unit bench lists of the revision before the a priori cover
+points took 224 s on the same data and cores, so the added cover points
+cost no time that the machine's load does not hide.
 
 The top-level build (``make tb``) took 691 s and 996 s of processor time on
 2 jobs. Built with coverage, the testbench takes 1.5 to 1.6 times the
@@ -1643,11 +1657,11 @@ the points that no run reaches:
        first reset.
      - the same kind of proof from the preprocessing formats
 
-In the engine bench of this run the case writer gave 18,686 skipped
-children and ``engine_skip`` counted 18,660. The difference was not traced
-vector by vector. Its likely cause is the aborted searches, which the model
-counts to their end and the RTL ends at the abort. The bench's 36 empty
-records equal the count of ``engine_record_empty``. Of the a priori cover
+In the engine bench of this run ``engine_widened_visit`` counted 484, as
+the model did. ``engine_skip`` counted 18,660 against the model's 18,686, of
+which 52 lie in aborted vectors. The difference was not traced vector by
+vector. The bench's 36 empty records equal the count of
+``engine_record_empty``. Of the a priori cover
 points, ``code_prior_tag`` (1 hit), ``code_prior_long`` (2),
 ``code_prior_short`` (4) and ``prior_older_frame_dropped`` (4 at the top
 level, in ``top_prior_errors``, ``top_prior_abort_waiting`` and

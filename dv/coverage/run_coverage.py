@@ -404,6 +404,24 @@ def main():
         passed += report_passed
         failed += report_failed
 
+    # Compare the engine bench's skip and widened visit counts with the engine model's
+    if not args.no_units and not args.only:
+        print("engine counts: the engine model on the engine bench's stimulus", flush=True)
+        engine = subprocess.run([sys.executable, str(ROOT / "dv" / "coverage" / "engine_counts.py"),
+                                 "--database", str(data_dir / "unit_tse.dat")], cwd=ROOT,
+                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, errors="replace")
+        lines = engine.stdout.splitlines()
+        for line in lines:
+            if line.startswith(("PASS", "FAIL")):
+                print(line, flush=True)
+        verdict = judge(engine.stdout, engine.returncode)
+        if verdict is None:
+            passed += 1
+        else:
+            print("\n".join(lines[-10:]))
+            print(f"FAIL  engine counts: {verdict}", flush=True)
+            failed += 1
+
     known_failed = sorted(name for name, verdict in results.items() if verdict)
     if known_failed:
         print("runs left out as known failures: " + ", ".join(known_failed))
