@@ -204,6 +204,10 @@ def regression_data(folder, stamp, only):
         failed = {entry: result for entry, result in run["entries"].items() if result["verdict"]}
         if run["state"] == "kept":
             data = folder / "coverage" / run["data"]
+            # A run that gives data but is not expected to would go unnoticed without them
+            if name not in expected:
+                problems.append(f"{name} wrote coverage data, but no --coverage-script of make test names its "
+                                "script, so missing data from it would not be refused")
             if data.exists():
                 kept.append((name, data, run["command"]))
             else:
@@ -399,6 +403,24 @@ def main():
         report_passed, report_failed = cov_report.report(merged, cov_report.DEFAULT_EXCLUSIONS, build_dir)
         passed += report_passed
         failed += report_failed
+
+    # Compare the engine bench's skip and widened visit counts with the engine model's
+    if not args.no_units and not args.only:
+        print("engine counts: the engine model on the engine bench's stimulus", flush=True)
+        engine = subprocess.run([sys.executable, str(ROOT / "dv" / "coverage" / "engine_counts.py"),
+                                 "--database", str(data_dir / "unit_tse.dat")], cwd=ROOT,
+                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, errors="replace")
+        lines = engine.stdout.splitlines()
+        for line in lines:
+            if line.startswith(("PASS", "FAIL")):
+                print(line, flush=True)
+        verdict = judge(engine.stdout, engine.returncode)
+        if verdict is None:
+            passed += 1
+        else:
+            print("\n".join(lines[-10:]))
+            print(f"FAIL  engine counts: {verdict}", flush=True)
+            failed += 1
 
     known_failed = sorted(name for name, verdict in results.items() if verdict)
     if known_failed:
