@@ -57,6 +57,17 @@ def candidate_lines(path):
         yield number, text
 
 
+def changed_lines(path, revision):
+    """Return the numbers of the lines of path that differ from the given git revision."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", str(path)],
+                          capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for start, length in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        first = int(start)
+        numbers.update(range(first, first + (1 if length == "" else int(length))))
+    return numbers
+
+
 def mutate(text):
     code, _, comment = text.partition("//")
     for old, new in OPERATORS:
@@ -73,6 +84,8 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="kuressaare-mimo")
+    parser.add_argument("--since", help="draw only lines added or changed since this git revision")
+    parser.add_argument("files", nargs="*", help="draw only from these files of --rtl")
     args = parser.parse_args()
 
     table = pathlib.Path(args.table)
@@ -80,17 +93,30 @@ def main():
     taken = {tuple(line.split("\t")[1:3]) for line in existing[1:]}
 
     pools = {"control": [], "data": []}
-    for path in sorted(pathlib.Path(args.rtl).glob("kur_*.sv")):
+    paths = sorted(pathlib.Path(args.rtl).glob("kur_*.sv"))
+    if args.files:
+        chosen = {pathlib.Path(name) for name in args.files}
+        missing = chosen - set(paths)
+        if missing:
+            print(f"mutants: not RTL files of {args.rtl}: {' '.join(map(str, sorted(missing)))}")
+            return 1
+        paths = [path for path in paths if path in chosen]
+    for path in paths:
         if SKIP_FILES.search(path.name):
             continue
+        changed = changed_lines(path, args.since) if args.since else None
         for number, text in candidate_lines(path):
             if (str(path), str(number)) in taken or mutate(text) is None:
+                continue
+            if changed is not None and number not in changed:
                 continue
             if DATA_CLEAR.search(text):
                 continue
             control = CONTROL_UNITS.search(path.name) or CONTROL.search(text)
             kind = "control" if control else "data"
             pools[kind].append(f"{path}:{number}")
+
+    print(f"mutants: {len(pools['control'])} control and {len(pools['data'])} data lines to draw from")
 
     # Draw half from control and half from datapath lines with shuf
     random_source = pathlib.Path("build/mutants/random_source")
