@@ -432,13 +432,14 @@ module kur_prior_tb;
     held_valid = 1'b0;
     last_count = '0;
     drive();
-    check(count == '0 && !head_valid && !err_valid && !rsp.tready, $sformatf(
-          "%s: outputs after reset: count %0d, head valid %0d, error %0d, ready %0d",
+    check(count == '0 && !head_valid && !err_valid && !rsp.tready && idle, $sformatf(
+          "%s: outputs after reset: count %0d, head valid %0d, error %0d, ready %0d, idle %0d",
           segment_name,
           count,
           head_valid,
           err_valid,
-          rsp.tready
+          rsp.tready,
+          idle
           ));
   endtask
 
@@ -570,6 +571,9 @@ module kur_prior_tb;
           "%s: job without the flag counted %0d vectors", current.name, count));
     check(int'(count) <= current.vectors, $sformatf(
           "%s: count %0d above the job's %0d vectors", current.name, count, current.vectors));
+
+    // Expect no taken beat on its way to the FIFO once the job is over
+    check(idle, $sformatf("%s: not idle at the job's end", current.name));
     job_active = 1'b0;
     live = 1'b0;
     tick();
@@ -600,7 +604,8 @@ module kur_prior_tb;
               errors_seen,
               count
               ));
-        break;
+        $display("%0d passed, %0d failed", checks_passed, checks_failed);
+        $fatal(1, "a priori bench: job hung");
       end
       tick();
     end
