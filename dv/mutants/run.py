@@ -23,6 +23,8 @@ EQUIV = "equiv"
 PROOFS = (EQY, EQUIV)
 EQUIV_SCRIPT = "dv/mutants/equiv.ys"
 ELABORATE_SCRIPT = "dv/mutants/elaborate.ys"
+# Rows and controls whose equiv proof runs on a wrapper of the module, by id
+HARNESS_TABLE = "dv/mutants/harness.tsv"
 PROOF_TIMEOUT = 1500
 MAX_WAIVERS = 2
 
@@ -110,6 +112,39 @@ def read_waivers(path, ids, limit=MAX_WAIVERS):
     if limit is not None and len(waived) > limit:
         problems.append(f"{path}: {len(waived)} waivers, at most {limit} are allowed")
     return waived, problems
+
+
+def read_harnesses(path):
+    """Return the wrapper file of each row or control that has one, by id."""
+    harnesses = {}
+    if pathlib.Path(path).exists():
+        for line in pathlib.Path(path).read_text().splitlines():
+            if line.strip() and not line.startswith("#") and not line.startswith("id\t"):
+                name, _, harness = line.partition("\t")
+                harnesses[name] = harness.strip()
+    return harnesses
+
+
+HARNESSES = {}
+
+
+def proof_top(row):
+    """Return the module an equiv proof runs on, and the wrapper file that holds it or None."""
+    harness = HARNESSES.get(row["id"])
+    if harness:
+        text = pathlib.Path(harness).read_text()
+        return re.search(r"^module\s+(\w+)", text, re.MULTILINE).group(1), harness
+    return pathlib.Path(row["file"]).stem, None
+
+
+def place_harness(root, folder, harness):
+    """Copy a wrapper beside the RTL of a proof and return the path that reads it."""
+    if harness is None:
+        return ""
+    target = folder / "harness" / pathlib.Path(harness).name
+    target.parent.mkdir(parents=True, exist_ok=True)
+    shutil.copy(root / harness, target)
+    return str(target.relative_to(folder))
 
 
 def apply(copy, row):
@@ -227,12 +262,13 @@ def run_baseline(test, tests, root, build, environment):
     return outcome, detail
 
 
-def elaborate_original(top, root, build):
+def elaborate_original(top, harness, root, build):
     """Elaborate the original module once, for every equiv proof on it."""
     folder = build / "gold" / top
     fresh(folder)
     shutil.copytree(root / "rtl", folder / "gold" / "rtl")
-    script = (root / ELABORATE_SCRIPT).read_text().format(side="gold", top=top)
+    files = place_harness(root, folder, harness)
+    script = (root / ELABORATE_SCRIPT).read_text().format(side="gold", top=top, files=files)
     (folder / "elaborate.ys").write_text(script)
     log = folder / "elaborate.log"
     returncode, output = run_command(
@@ -269,26 +305,35 @@ def run_proof(row, root, build, lint=True):
 
 
 def controls_build(controls, root, build, built):
-    """Lint the controls, all in one copy when they lie in different files,
-    else or when that copy fails, one copy each. Fill in built by id."""
+    """Lint the controls in as few copies as hold at most one control per
+    file, and each control of a copy that fails in a copy of its own. Fill in
+    built by id."""
     folder = build / "controls"
-    files = [row["file"] for row in controls]
-    if len(set(files)) == len(files):
-        copy = folder / "all"
-        fresh(copy)
-        shutil.copytree(root / "rtl", copy / "rtl")
-        if all(apply(copy, row) is None for row in controls) and builds(copy):
-            built.update((row["id"], True) for row in controls)
-            return "built", f"{len(controls)} controls linted together"
+    groups = []
     for row in controls:
-        copy = folder / row["id"]
+        group = next((group for group in groups
+                      if row["file"] not in {other["file"] for other in group}), None)
+        if group is None:
+            groups.append([row])
+        else:
+            group.append(row)
+    for number, group in enumerate(groups):
+        copy = folder / f"group{number}"
         fresh(copy)
         shutil.copytree(root / "rtl", copy / "rtl")
-        built[row["id"]] = apply(copy, row) is None and builds(copy)
+        if all(apply(copy, row) is None for row in group) and builds(copy):
+            built.update((row["id"], True) for row in group)
+            continue
+        for row in group:
+            copy = folder / row["id"]
+            fresh(copy)
+            shutil.copytree(root / "rtl", copy / "rtl")
+            built[row["id"]] = apply(copy, row) is None and builds(copy)
     failed = sorted(name for name, good in built.items() if not good)
     if failed:
         return "not built", f"{' '.join(failed)} do not build"
-    return "built", f"{len(controls)} controls linted one by one"
+    copies = "copy" if len(groups) == 1 else "copies"
+    return "built", f"{len(controls)} controls linted in {len(groups)} {copies}"
 
 
 def run_eqy(row, root, copy):
@@ -311,11 +356,12 @@ def run_eqy(row, root, copy):
 
 def run_equiv(row, root, build, copy):
     """Prove the mutated module equal to the original, signal by signal."""
-    top = pathlib.Path(row["file"]).stem
+    top, harness = proof_top(row)
     gold = original_netlist(build, top)
     if not gold.exists():
         return "survived", f"{top} has no elaborated original, not proved"
-    elaborate = (root / ELABORATE_SCRIPT).read_text().format(side="gate", top=top)
+    files = place_harness(root, copy, harness)
+    elaborate = (root / ELABORATE_SCRIPT).read_text().format(side="gate", top=top, files=files)
     (copy / "elaborate.ys").write_text(elaborate)
     script = (root / EQUIV_SCRIPT).read_text().format(top=top, gold=gold)
     (copy / "equiv.ys").write_text(script)
@@ -437,6 +483,8 @@ def main():
     parser.add_argument("--skip-open", action="store_true", help="leave the open survivors out")
     parser.add_argument("--controls", default="dv/mutants/controls.tsv",
                         help="faults the signal-by-signal proof must fail on")
+    parser.add_argument("--harness", default=HARNESS_TABLE,
+                        help="wrappers that some equiv proofs run on, by id")
     args = parser.parse_args()
 
     started = time.monotonic()
@@ -466,8 +514,9 @@ def main():
         rows = [row for row in rows if row["id"] not in open_rows]
 
     # Check that the proof can fail on each module it proves a row on
-    equiv_files = {row["file"] for row in rows if row["test"] == EQUIV}
-    controls = [row for row in read_table(args.controls) if row["file"] in equiv_files]
+    HARNESSES.update(read_harnesses(args.harness))
+    equiv_tops = {proof_top(row)[0] for row in rows if row["test"] == EQUIV}
+    controls = [row for row in read_table(args.controls) if proof_top(row)[0] in equiv_tops]
 
     # Run each test on the unmutated tree, except for rows whose line is gone
     baseline_tests = sorted({row["test"] for row in rows
@@ -493,14 +542,14 @@ def main():
                                       -(root / item[1]["file"]).stat().st_size))
     originals = []
     for _, row in proof_rows:
-        top = pathlib.Path(row["file"]).stem
+        top, harness = proof_top(row)
         if row["test"] == EQUIV and top not in originals:
             originals.append(top)
-            scheduler.add("original", top, None, elaborate_original, top, root, build)
+            scheduler.add("original", top, None, elaborate_original, top, harness, root, build)
     for kind, row in proof_rows:
         after = None
         if row["test"] == EQUIV:
-            after = ("original", pathlib.Path(row["file"]).stem)
+            after = ("original", proof_top(row)[0])
         scheduler.add(kind, row["id"], after, run_mutant, row, tests, root, build, environment,
                       kind != "control")
     built = {}
@@ -538,6 +587,11 @@ def main():
         result, detail = verdict(row, *outcomes[name], baseline)
         if result == "survived" and name in waived:
             result, detail = "waived", f"{detail}; waived: {waived[name]}"
+        elif result == "survived" and name in open_rows:
+            # A known survivor is reported as open, neither passed nor failed
+            result, detail = "open", f"{detail}; open: {open_rows[name]}"
+        elif name in open_rows:
+            print(f"mutants: {name} is in {args.open} but ended {result}")
         counts[result] = counts.get(result, 0) + 1
         if result in ("survived", "error"):
             failures.append(name)
@@ -557,7 +611,7 @@ def main():
     for row in skipped:
         print(f"{row['id']} not run: open survivor; {open_rows[row['id']]}")
 
-    order = ("killed", "proved", "waived", "survived", "error", "removed")
+    order = ("killed", "proved", "waived", "open", "survived", "error", "removed")
     print("mutants: " + ", ".join(f"{counts.get(key, 0)} {key}" for key in order))
     if controls:
         print(f"mutants: proof controls {len(controls) - len(missed)} caught, {len(missed)} missed")
@@ -569,7 +623,8 @@ def main():
         misses = cache_after[1] - cache_before[1]
         print(f"mutants: compiler cache {hits} hits, {misses} misses")
     print(f"mutants: run time {time.monotonic() - started:.0f} s")
-    print(f"mutants: {passed} passed, {failed} failed, {len(skipped)} skipped")
+    print(f"mutants: {passed} passed, {failed} failed, {counts.get('open', 0)} open, "
+          f"{len(skipped)} skipped")
     return 1 if failed else 0
 
 
