@@ -122,6 +122,43 @@ module tb_kur_tse;
     end
   end
 
+  // Check step rule 4 on the path state: a skipped child leaves every level
+  // of its path but its own as it was. The levels are read in the update
+  // unit, since no port shows a level that the step no longer selects.
+  int unsigned skip_checks;
+  int unsigned skip_faults;
+
+  function automatic logic [1023:0] level_state(int path, int level);
+    return {
+      dut.u_update.level_valid_q[path][level],
+      dut.u_update.next_dist_q[path][level],
+      dut.u_update.next_full_q[path][level],
+      dut.u_update.next_symbol_q[path][level],
+      dut.u_update.next_row_q[path][level],
+      dut.u_update.order_q[path][level],
+      dut.u_update.parent_q[path][level]
+    };
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_update.s5_q.valid && dut.u_update.s5_q.skip) begin
+      automatic int path = int'(dut.u_update.s5_q.path);
+      automatic int level = int'(dut.u_update.s5_q.level);
+      automatic logic [1023:0] earlier[MaxLayers];
+      for (int l = 0; l < MaxLayers; l++) earlier[l] = level_state(path, l);
+      @(negedge clk);
+      skip_checks++;
+      for (int l = 0; l < MaxLayers; l++) begin
+        if (l != level && level_state(path, l) !== earlier[l]) begin
+          skip_faults++;
+          if (skip_faults <= 10) begin
+            $display("FAIL skip at level %0d of path %0d changed level %0d", level, path, l);
+          end
+        end
+      end
+    end
+  end
+
   // Random result backpressure, and whole stalls on request
   logic held;
 
@@ -383,6 +420,8 @@ module tb_kur_tse;
     prior_records = 0;
     empty_records = 0;
     llr_errors = 0;
+    skip_checks = 0;
+    skip_faults = 0;
     check_empty = 1'b0;
     void'($urandom(seed));
     passed = 0;
@@ -567,6 +606,8 @@ module tb_kur_tse;
     end
     wait_idle();
     if (outstanding != 0) failed += outstanding;
+    failed += skip_faults;
+    $display("%0d skipped children checked, %0d changed another level", skip_checks, skip_faults);
     $display("%0d aborted records checked, %0d of them before any leaf", aborted_records,
              aborted_without_leaf);
     $display("%0d records with a priori LLRs, %0d empty records, %0d LLR mismatches",
