@@ -587,11 +587,6 @@ def main():
         result, detail = verdict(row, *outcomes[name], baseline)
         if result == "survived" and name in waived:
             result, detail = "waived", f"{detail}; waived: {waived[name]}"
-        elif result == "survived" and name in open_rows:
-            # A known survivor is reported as open, neither passed nor failed
-            result, detail = "open", f"{detail}; open: {open_rows[name]}"
-        elif name in open_rows:
-            print(f"mutants: {name} is in {args.open} but ended {result}")
         counts[result] = counts.get(result, 0) + 1
         if result in ("survived", "error"):
             failures.append(name)
@@ -611,7 +606,7 @@ def main():
     for row in skipped:
         print(f"{row['id']} not run: open survivor; {open_rows[row['id']]}")
 
-    order = ("killed", "proved", "waived", "open", "survived", "error", "removed")
+    order = ("killed", "proved", "waived", "survived", "error", "removed")
     print("mutants: " + ", ".join(f"{counts.get(key, 0)} {key}" for key in order))
     if controls:
         print(f"mutants: proof controls {len(controls) - len(missed)} caught, {len(missed)} missed")
@@ -623,8 +618,7 @@ def main():
         misses = cache_after[1] - cache_before[1]
         print(f"mutants: compiler cache {hits} hits, {misses} misses")
     print(f"mutants: run time {time.monotonic() - started:.0f} s")
-    print(f"mutants: {passed} passed, {failed} failed, {counts.get('open', 0)} open, "
-          f"{len(skipped)} skipped")
+    print(f"mutants: {passed} passed, {failed} failed, {len(skipped)} skipped")
     return 1 if failed else 0
 
 
