@@ -1820,7 +1820,10 @@ It runs one row per core, or ``JOBS`` rows when you set it.
 
 ``dv/mutants/draw.py`` draws the rows, half from control logic and half from
 datapath lines. Rows are drawn and committed before any run, and a later
-draw only adds rows. A row counts as follows:
+draw only adds rows. A draw can be limited to some files and to the lines
+that changed since a revision. Rows ``m33`` to ``m42`` were drawn that way
+from the lines that the a priori mode added or changed in the a priori unit,
+the engine, the soft-output unit and the dispatcher. A row counts as follows:
 
 .. list-table::
    :header-rows: 1
@@ -1865,14 +1868,15 @@ on one core.
 Proofs
 ~~~~~~
 
-A proof runs on the smallest module that holds the line. The original
-module is elaborated once for every ``equiv`` proof on it. The ``equiv``
+A proof runs on the smallest module that holds the line, or on a wrapper of
+that module that limits an input to the values its parent can drive. The
+original module is elaborated once for every ``equiv`` proof on it. The ``equiv``
 proof pairs the ports, registers and wires of the original and the mutated
 module by name and proves every pair equal with the Yosys ``equiv`` passes,
 with each undefined value a free input, so it shows sequential equivalence
-from any common state for every value an X could stand for. Four controls,
-faults that change the behaviour of each module it proves, must fail it in
-every run. ``dv/mutants/README.rst`` describes the proof and the controls.
+from any common state for every value an X could stand for. Five controls,
+faults that change the behaviour of each module or wrapper it proves, must
+fail it in every run. ``dv/mutants/README.rst`` describes the proof and the controls.
 
 Rows ``m25``, ``m27`` and ``m29`` add one pass to a loop. A write with an
 out-of-range index has no effect and a read returns X (IEEE 1800-2017,
@@ -1884,20 +1888,47 @@ X from the reads that feed them goes nowhere. The extra pass of ``m25``
 of the three can change a port in a four-state simulation, so no test can
 kill them, and their proofs confirm that they are equivalent.
 
+Rows ``m33`` to ``m42`` lie on the a priori lines, and ``m33`` to ``m37``
+are control rows. Two of them survived the benches as they were. Row
+``m35`` sets the
+a priori unit's beat register valid in reset, which only makes its idle
+output low for two cycles after reset. The a priori unit bench now checks
+that the unit is idle after reset and at the end of every job. Row ``m42``
+activates the level below a skipped child. The step never selects that
+level, because its distance lies at or above the radius, so no port shows
+the change. The engine bench now checks the rule of the detection
+specification (Search, Step) that a skip leaves every other level as it
+was, on the level registers of the path. Row ``m33`` keeps the a priori
+FIFO's head from ever loading, and the a priori unit bench reached its
+watchdog of 20 million cycles only after 474 s. That bench now ends at the
+first job that passes its own cycle watchdog, which takes seconds.
+
+Row ``m40`` sets the read view of the engine's unused path slots 6 and 7 to
+all ones. Those slots reach a port of ``kur_tse_update`` only when
+``turn_i`` is 6 or 7, so its proof on that module fails. The step unit's
+turn count resets to zero and wraps after path 5, so the row is proved on
+the wrapper ``kur_tse_update_turns``, which folds turns 6 and 7 onto paths 2
+and 3 and leaves every other input free.
+
 Results
 ~~~~~~~
 
 The last run of ``make mutants JOBS=2`` under ``taskset -c 0,1`` on the
 8-core machine, with the compiler cache filled by the regression's unit
-entries as in CI, took 523 s (1,032 s of processor time) and ended
-``30 passed, 0 failed``. The proofs with their originals and controls
-took 433 s of the two jobs' 1,034 s. From an empty cache the same run took
-1,117 s (2,223 s of processor time). Of the 32 rows, 22
-are killed by unit benches, 6 are proved equivalent, 2 are waived (``m10``,
+entries as in CI, took 816 s (1,281 s of processor time) and ended
+``40 passed, 0 failed``. Other jobs kept the machine busy (load average 10
+to 18), so the two jobs got 156 percent of a core between them. The same
+run of the 32 earlier rows on a quieter machine took 523 s (1,032 s of
+processor time), and from an empty cache 1,117 s (2,223 s). The a priori
+rows with their three baselines, the wrapper's original and control ``c05``
+took 449 s of the two jobs' time in the last run, and ``c05`` puts the
+controls' lint into a second copy (59 s for both copies). Of the 42 rows, 31 are
+killed by unit benches, 7 are proved equivalent, 2 are waived (``m10``,
 ``m19``) and 2 are removed (``m02`` does not build, and the line of ``m16``
-is gone). All four controls were caught. The proved rows are listed below,
+is gone). All five controls were caught. The proved rows are listed below,
 and each time leaves out the elaboration of the original, which the proofs
-on one module share:
+on one module or wrapper share. The times of the earlier rows are from
+the run on the quieter machine:
 
 .. list-table::
    :header-rows: 1
@@ -1933,3 +1964,7 @@ on one module share:
      - ``kur_subst``
      - one more pass of the product clearing loop
      - ``equiv``, 71 s
+   * - ``m40``
+     - ``kur_tse_update_turns``
+     - all-ones read view of the unused path slots
+     - ``equiv``, 52 s
