@@ -116,7 +116,8 @@ def main():
             kind = "control" if control else "data"
             pools[kind].append(f"{path}:{number}")
 
-    print(f"mutants: {len(pools['control'])} control and {len(pools['data'])} data lines to draw from")
+    print(f"mutants: {len(pools['control'])} control and {len(pools['data'])} data lines "
+          "to draw from")
 
     # Draw half from control and half from datapath lines with shuf
     random_source = pathlib.Path("build/mutants/random_source")
