@@ -70,6 +70,7 @@ module kur_job
 );
 
   localparam int unsigned NumEvents = 5;
+  localparam int unsigned TieEvents = 2;
   localparam int unsigned PriorEvent = 3;
   localparam int unsigned AbortEvent = 4;
   localparam logic [3:0] NoErrorRank = 4'hF;
@@ -259,23 +260,29 @@ module kur_job
   logic [VecIdxW-1:0] fetch_limit_q;
 
   logic running;
+  logic accepting;
   logic open;
   logic tie_open;
   logic abort_hit;
   logic abort_first;
   candidate_t [NumEvents-1:0] candidate;
+  logic [NumEvents-1:0] live_open;
+  logic [NumEvents-1:0] live_shut;
   logic [NumEvents-1:0] live;
   logic [VecIdxW+3:0] kept_key;
+  logic [NumEvents-1:0] below_key;
   logic [NumEvents-1:0] below_kept;
-  logic [NumEvents-1:0] wins;
-  logic [VecIdxW-1:0] winner_stop;
-  code_e winner_code;
-  logic [VecIdxW-1:0] winner_fault;
-  logic [VecIdxW-1:0] winner_fetch_limit;
+  logic [NumEvents-1:0][NumEvents-1:0] beaten;
+  logic [NumEvents-1:0] wins_open;
+  logic [NumEvents-1:0] wins_shut;
+  candidate_t winner_open;
+  candidate_t winner_shut;
+  candidate_t winner;
 
   // Events count only while the job runs and its code is not frozen
   assign running = (job_state_q == JobRun);
-  assign open = running && !frozen_q && !egress_commit_i;
+  assign accepting = running && !frozen_q;
+  assign open = accepting && !egress_commit_i;
   assign abort_hit = open && regs_to_job_i.abort_valid &&
                      (regs_to_job_i.abort_seq == job_q.seq[AbortSeqW-1:0]);
 
@@ -327,48 +334,78 @@ module kur_job
         fault: '0,
         fetch_limit: fetch_limit_of(vectors_admitted_i, CodeAborted, job_q.vectors)
     };
-    live[0] = candidate[0].valid && (open || (tie_open && (candidate[0].stop == stop_q)));
-    live[1] = candidate[1].valid && (open || (tie_open && (candidate[1].stop == stop_q)));
-    live[2] = candidate[2].valid && open;
-    live[PriorEvent] = candidate[PriorEvent].valid && open;
-    live[AbortEvent] = candidate[AbortEvent].valid;
+  end
+
+  // Form the choice for both values of egress_commit_i, which selects only
+  // at the end. It arrives late, at the end of a path through the stream unit.
+  always_comb begin
+    for (int unsigned i = 0; i < NumEvents; i++) begin
+      live_open[i] = candidate[i].valid && accepting;
+      live_shut[i] = 1'b0;
+    end
+    // Channel and pivot errors may still tie at the stop after the commit
+    for (int unsigned i = 0; i < TieEvents; i++) begin
+      live_shut[i] = candidate[i].valid && tie_open && (candidate[i].stop == stop_q);
+      live_open[i] = live_open[i] || live_shut[i];
+    end
+    live_open[AbortEvent] = candidate[AbortEvent].valid;
+    live_shut[AbortEvent] = candidate[AbortEvent].valid;
   end
 
   assign kept_key = {stop_q, kept_q ? code_q : NoErrorRank};
 
-  // Compare every pair at once so the choice is one comparator deep
+  // Compare every pair at once so the choice is one comparator deep. Of two
+  // equal candidates the lower index goes first.
   always_comb begin
     for (int unsigned i = 0; i < NumEvents; i++) begin
-      below_kept[i] = live[i] && ({candidate[i].stop, candidate[i].code} < kept_key);
-      wins[i] = below_kept[i];
+      below_key[i] = ({candidate[i].stop, candidate[i].code} < kept_key);
       for (int unsigned j = 0; j < NumEvents; j++) begin
-        if (j != i && live[j]) begin
-          if (j < i) begin
-            if ({candidate[j].stop, candidate[j].code} <= {candidate[i].stop, candidate[i].code})
-              wins[i] = 1'b0;
-          end else begin
-            if ({candidate[j].stop, candidate[j].code} < {candidate[i].stop, candidate[i].code})
-              wins[i] = 1'b0;
-          end
+        if (j == i) begin
+          beaten[i][j] = 1'b0;
+        end else if (j < i) begin
+          beaten[i][j] = ({candidate[j].stop, candidate[j].code} <=
+                          {candidate[i].stop, candidate[i].code});
+        end else begin
+          beaten[i][j] = ({candidate[j].stop, candidate[j].code} <
+                          {candidate[i].stop, candidate[i].code});
         end
       end
     end
   end
 
-  always_comb begin
-    winner_stop = '0;
-    winner_code = CodeOk;
-    winner_fault = '0;
-    winner_fetch_limit = '0;
+  // Pick the candidate that no other live one goes before
+  function automatic logic [NumEvents-1:0] choose(logic [NumEvents-1:0] live_events,
+                                                  logic [NumEvents-1:0] below,
+                                                  logic [NumEvents-1:0][NumEvents-1:0] order);
+    logic [NumEvents-1:0] chosen;
     for (int unsigned i = 0; i < NumEvents; i++) begin
-      if (wins[i]) begin
-        winner_stop = candidate[i].stop;
-        winner_code = candidate[i].code;
-        winner_fault = candidate[i].fault;
-        winner_fetch_limit = candidate[i].fetch_limit;
+      chosen[i] = live_events[i] && below[i] && ((live_events & order[i]) == '0);
+    end
+    return chosen;
+  endfunction
+
+  // Take the fields of the chosen candidate; valid marks a choice
+  function automatic candidate_t take(candidate_t [NumEvents-1:0] events,
+                                      logic [NumEvents-1:0] chosen);
+    candidate_t taken;
+    taken = '0;
+    for (int unsigned i = 0; i < NumEvents; i++) begin
+      if (chosen[i]) begin
+        taken = events[i];
       end
     end
-  end
+    taken.valid = (chosen != '0);
+    return taken;
+  endfunction
+
+  assign wins_open = choose(live_open, below_key, beaten);
+  assign wins_shut = choose(live_shut, below_key, beaten);
+  assign winner_open = take(candidate, wins_open);
+  assign winner_shut = take(candidate, wins_shut);
+
+  assign live = egress_commit_i ? live_shut : live_open;
+  assign below_kept = live & below_key;
+  assign winner = egress_commit_i ? winner_shut : winner_open;
 
   // The admitted count never exceeds the kept stop, so the abort is first
   // unless a kept error sits exactly at the count with a code up to 8. An a
@@ -442,12 +479,12 @@ module kur_job
           end
         end
         JobRun: begin
-          if (wins != '0) begin
+          if (winner.valid) begin
             kept_q <= 1'b1;
-            code_q <= winner_code;
-            stop_q <= winner_stop;
-            fault_q <= winner_fault;
-            fetch_limit_q <= winner_fetch_limit;
+            code_q <= winner.code;
+            stop_q <= winner.stop;
+            fault_q <= winner.fault;
+            fetch_limit_q <= winner.fetch_limit;
           end
           if (abort_hit) begin
             abort_q <= 1'b1;
@@ -553,7 +590,12 @@ module kur_job
   // and no frame ends with the old code. The admitted count never exceeds the
   // kept stop, so the count is the stop whichever code wins.
   assign job_stop_o = abort_pending_q ? vectors_admitted_i : stop_q;
-  assign job_code_o = abort_first ? CodeAborted : code_q;
+
+  // Show a pending abort in the code without its tie against the kept stop,
+  // which keeps the count compare off the loop through the stream unit's
+  // commit. The two differ only where a kept code of 1 to 8 wins the tie, and
+  // every reader tells only OK and codes 9 and 10 from the rest.
+  assign job_code_o = abort_pending_q ? CodeAborted : code_q;
   assign job_fetch_limit_o = abort_first ? candidate[AbortEvent].fetch_limit : fetch_limit_q;
 
   always_comb begin
@@ -574,17 +616,20 @@ module kur_job
   end
 
 `ifndef SYNTHESIS
-  logic desc_stall;
-  logic cpl_stall;
-  logic settled;
-  logic stream_code_ok;
-  logic prior_code_ok;
+  logic  desc_stall;
+  logic  cpl_stall;
+  logic  settled;
+  logic  stream_code_ok;
+  logic  prior_code_ok;
+
+  code_e merged_code;
 
   assign desc_stall = desc_rd_req_valid_o && !desc_rd_req_ready_i;
   assign cpl_stall = cpl_wr_req_valid_o && !cpl_wr_req_ready_i;
   assign settled = job_active_o && !job_start_o;
   assign stream_code_ok = stream_err_i.code inside {CodeStreamTag, CodeStreamShort, CodeStreamLong};
   assign prior_code_ok = prior_err_i.code inside {CodePriorTag, CodePriorShort, CodePriorLong};
+  assign merged_code = abort_first ? CodeAborted : code_q;
 
   default clocking cb @(posedge clk_i);
   endclocking
@@ -667,6 +712,12 @@ module kur_job
   // the count never falls below the admitted vectors
   assert property (abort_pending_q |-> abort_first == below_kept[AbortEvent])
   else $error("kur_job: abort order differs from the candidate compare");
+
+  // The code shown tells OK and the kept a priori codes as the merged one does
+  assert property (((job_code_o == CodeOk) == (merged_code == CodeOk)) &&
+                   ((job_code_o inside {CodePriorTag, CodePriorShort}) ==
+                    (merged_code inside {CodePriorTag, CodePriorShort})))
+  else $error("kur_job: shown code differs in class from the merged code");
 
   assert property (abort_pending_q |=> $stable(vectors_admitted_i))
   else $error("kur_job: vector admitted while an abort was merged");
