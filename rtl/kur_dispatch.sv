@@ -313,6 +313,40 @@ module kur_dispatch
                    !job_i.prior |-> start_o.la == '0 && start_o.a_max == '0)
   else $error("kur_dispatch: a priori LLRs handed off in a plain job");
 
+  // Pops of the job, one for each a priori hand-off
+  logic [VecIdxW-1:0] prior_pops_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prior_pops_q <= '0;
+    end else if (job_start_i) begin
+      prior_pops_q <= '0;
+    end else if (prior_pop_o) begin
+      prior_pops_q <= prior_pops_q + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prior_pop_o |-> prior_head_valid_i)
+  else $error("kur_dispatch: a priori FIFO popped with no head");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !job_start_i |-> prior_pops_q == (job_i.prior ? handoff_count_q : '0))
+  else $error("kur_dispatch: %0d a priori pops after %0d hand-offs", prior_pops_q, handoff_count_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   handoff && job_i.prior |-> start_o.la == prior_head_i.la
+                                              && start_o.a_max == prior_head_i.a_max)
+  else $error("kur_dispatch: vector %0d handed off without the FIFO head", handoff_count_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   prior_wr_valid_o == (handoff && job_i.prior))
+  else $error("kur_dispatch: slot store write apart from an a priori hand-off");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   prior_wr_valid_o |-> prior_wr_o.slot == start_o.slot
+                                        && prior_wr_o.la == start_o.la)
+  else $error("kur_dispatch: slot store write unlike the hand-off of vector %0d", handoff_count_q);
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    queue_low_ready == queue_high_ready && head_low_valid == head_high_valid)
   else $error("kur_dispatch: queue halves out of step");

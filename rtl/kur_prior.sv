@@ -541,6 +541,125 @@ module kur_prior
 
   assert property (err_valid_o |-> err_o.code inside {CodePriorTag, CodePriorShort, CodePriorLong})
   else $error("kur_prior: error with a code of another unit");
+
+  // Shadow FIFO: vector index and contents of every entry, each entry marked
+  // unread from its write to its read
+  logic [Depth-1:0] entry_unread_q;
+  logic [VecIdxW-1:0] entry_vector_q[Depth];
+  logic [RobDataW-1:0] entry_row_q[Depth];
+  magnitude_t entry_max_q[Depth];
+  logic [VecIdxW-1:0] reads_q;
+  logic [VecIdxW-1:0] pops_q;
+  logic [VecIdxW-1:0] read_vector_q;
+  logic [RobDataW-1:0] read_expected_row_q;
+  magnitude_t read_expected_max_q;
+  logic [VecIdxW-1:0] head_vector_q;
+  logic [RobDataW-1:0] head_expected_row_q;
+  magnitude_t head_expected_max_q;
+  logic [1:0] read_entries;
+  logic [FillW-1:0] held_entries;
+  logic [VectorBytesW-1:0] job_bytes;
+  logic [VectorBytes-1:0][LlrW-1:0] head_bytes;
+  logic [VectorBytes-1:0] head_outside;
+  magnitude_t head_largest;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_unread_q <= '0;
+      reads_q <= '0;
+      pops_q <= '0;
+    end else if (job_start_i) begin
+      entry_unread_q <= '0;
+      reads_q <= '0;
+      pops_q <= '0;
+    end else begin
+      if (read) begin
+        entry_unread_q[rd_addr_q] <= 1'b0;
+        reads_q <= reads_q + 1'b1;
+      end
+      if (commit) begin
+        entry_unread_q[wr_addr_q] <= 1'b1;
+      end
+      if (pop_i) begin
+        pops_q <= pops_q + 1'b1;
+      end
+    end
+  end
+
+  // Tag each entry with the whole vector count at its write
+  always_ff @(posedge clk_i) begin
+    if (commit) begin
+      entry_vector_q[wr_addr_q] <= count_q;
+      entry_row_q[wr_addr_q] <= row_q;
+      entry_max_q[wr_addr_q] <= vector_max;
+    end
+    if (read) begin
+      read_vector_q <= entry_vector_q[rd_addr_q];
+      read_expected_row_q <= entry_row_q[rd_addr_q];
+      read_expected_max_q <= entry_max_q[rd_addr_q];
+    end
+    if (head_load) begin
+      head_vector_q <= read_vector_q;
+      head_expected_row_q <= read_expected_row_q;
+      head_expected_max_q <= read_expected_max_q;
+    end
+  end
+
+  assign read_entries = 2'(read_valid_q) + 2'(head_valid_q);
+  assign held_entries = unread_q + FillW'(read_entries);
+
+  // Bytes of the job's vectors and the largest magnitude of the head, from
+  // the job and the head alone
+  always_comb begin
+    job_bytes = '0;
+    for (int layer = 0; layer < MaxLayers; layer++) begin
+      if (LayerCountW'(layer) < job_i.layers) begin
+        job_bytes = job_bytes + VectorBytesW'(bits_per_symbol(job_i.mods[layer]));
+      end
+    end
+    head_bytes   = head_o.la;
+    head_largest = '0;
+    for (int index = 0; index < VectorBytes; index++) begin
+      head_outside[index] = (VectorBytesW'(index) >= job_bytes) && (head_bytes[index] != '0);
+      if (magnitude_of(head_bytes[index]) > head_largest) begin
+        head_largest = magnitude_of(head_bytes[index]);
+      end
+    end
+  end
+
+  assert property (commit |-> !entry_unread_q[wr_addr_q])
+  else $error("kur_prior: FIFO entry %0d written before its vector was read", wr_addr_q);
+
+  assert property (read |-> entry_unread_q[rd_addr_q])
+  else
+    $error("kur_prior: FIFO entry %0d read with no vector written since its last read", rd_addr_q);
+
+  assert property (!job_start_i |-> 32'(wr_addr_q) == 32'(count_q) % Depth
+                                    && 32'(rd_addr_q) == 32'(reads_q) % Depth)
+  else $error("kur_prior: FIFO pointers differ from the vectors written and read");
+
+  assert property ($countones(entry_unread_q) == 32'(unread_q))
+  else $error("kur_prior: unread count differs from the entries written and not read");
+
+  assert property (!job_start_i |-> count_q - pops_q == VecIdxW'(held_entries))
+  else $error("kur_prior: vector lost or duplicated between the FIFO write and the pop");
+
+  assert property (!job_start_i |-> reads_q - pops_q == VecIdxW'(read_entries))
+  else $error("kur_prior: vector lost or duplicated between the RAM read and the pop");
+
+  assert property (pop_i |-> head_vector_q == pops_q)
+  else
+    $error("kur_prior: head of vector %0d popped as vector %0d of the job", head_vector_q, pops_q);
+
+  assert property (head_valid_o && !job_start_i |-> head_o.la == head_expected_row_q
+                                                    && head_o.a_max == head_expected_max_q)
+  else $error("kur_prior: FIFO head of vector %0d differs from the vector written", head_vector_q);
+
+  assert property (head_valid_o && !job_start_i |-> head_outside == '0)
+  else $error("kur_prior: head of vector %0d has bytes past the job's vector", head_vector_q);
+
+  assert property (head_valid_o && !job_start_i |-> head_o.a_max == head_largest)
+  else $error("kur_prior: head A_max %0d, its bytes give %0d", head_o.a_max, head_largest);
 `endif
 
 endmodule

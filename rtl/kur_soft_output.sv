@@ -525,6 +525,62 @@ module kur_soft_output
                    |-> SlotIdxW'(prior_wr_i.slot) != SlotIdxW'(read_slot))
   else $error("kur_soft_output: slot store written at the slot of the record being read");
 
+  // Shadow slot store: each row is pending from its write at hand-off until
+  // the last beat of that slot's record, which reads it in extrinsic output
+  logic [Slots-1:0] store_pending_q;
+  logic [RobDataW-1:0] store_row_q[Slots];
+  logic store_read_q;
+  logic [SlotW-1:0] store_read_slot_q;
+  logic [RobDataW-1:0] store_expected_q;
+  logic [SlotIdxW-1:0] write_slot;
+  logic [SlotIdxW-1:0] record_slot;
+
+  assign write_slot  = SlotIdxW'(prior_wr_i.slot);
+  assign record_slot = SlotIdxW'(beat_slot);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_pending_q <= '0;
+      store_read_q <= 1'b0;
+    end else begin
+      if (accept && res_i.last) begin
+        store_pending_q[record_slot] <= 1'b0;
+      end
+      if (prior_wr_valid_i) begin
+        store_pending_q[write_slot] <= 1'b1;
+      end
+      store_read_q <= prior_read;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (prior_wr_valid_i) begin
+      store_row_q[write_slot] <= prior_wr_i.la;
+    end
+    if (prior_read) begin
+      store_read_slot_q <= beat_slot;
+      store_expected_q  <= store_row_q[record_slot];
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prior_wr_valid_i |-> job_i.prior)
+  else $error("kur_soft_output: slot store written in a job without a priori LLRs");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   prior_wr_valid_i |-> !store_pending_q[write_slot])
+  else $error("kur_soft_output: slot store row %0d written again before its record", write_slot);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   accept && res_i.first && job_i.prior |-> store_pending_q[record_slot])
+  else $error("kur_soft_output: record of slot %0d with no slot store row", record_slot);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   accept && !job_i.prior |-> !store_pending_q[record_slot])
+  else $error("kur_soft_output: slot %0d has a slot store row in a plain job", record_slot);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   store_read_q |-> prior_row == store_expected_q)
+  else $error("kur_soft_output: slot store row %0d differs from its write", store_read_slot_q);
 `endif
 
 endmodule
