@@ -16,7 +16,11 @@ module kur_dispatch_fv
     input logic [BudgetW-1:0] base_budget_i,
     input logic [BudgetW-1:0] credit_limit_i,
     input logic [LayerCountW-1:0] layers_i,
-    input mod_e [MaxLayers-1:0] mods_i
+    input mod_e [MaxLayers-1:0] mods_i,
+    input logic prior_i,
+    input logic prior_arrive_i,
+    input logic prior_head_valid_i,
+    input prior_head_t prior_head_i
 );
 
   localparam cfg_t FvCfg = '{
@@ -65,18 +69,21 @@ module kur_dispatch_fv
   logic [BudgetW-1:0] limit_q;
   logic [LayerCountW-1:0] layers_q;
   mod_e [MaxLayers-1:0] mods_q;
+  logic prior_q;
 
   always_ff @(posedge clk_i) begin
     base_q   <= base_budget_i;
     limit_q  <= credit_limit_i;
     layers_q <= layers_i;
     mods_q   <= mods_i;
+    prior_q  <= prior_i;
   end
 
   always_comb begin
     if (rst_n) begin
       assume (base_budget_i == base_q && credit_limit_i == limit_q);
       assume (layers_i == layers_q && mods_i == mods_q);
+      assume (prior_i == prior_q);
     end
     assume (layers_i >= 1 && layers_i <= MaxLayers);
     // Small budgets keep the proof short; every ledger case still occurs
@@ -91,6 +98,7 @@ module kur_dispatch_fv
     job.mods = mods_i;
     job.base_budget = base_budget_i;
     job.credit_limit = credit_limit_i;
+    job.prior = prior_i;
   end
 
   logic [6:0] vector_bytes;
@@ -145,8 +153,8 @@ module kur_dispatch_fv
       .start_valid_o(start_valid),
       .start_ready_i(engine_ready_i),
       .start_o(start),
-      .prior_head_valid_i(1'b0),
-      .prior_head_i('0),
+      .prior_head_valid_i(prior_head_valid_i),
+      .prior_head_i(prior_head_i),
       .prior_pop_o(prior_pop),
       .prior_wr_valid_o(prior_wr_valid),
       .prior_wr_o(prior_wr),
@@ -167,15 +175,57 @@ module kur_dispatch_fv
   );
 
   // ---------------------------------------------------------------------------
+  // A priori FIFO stand-in: whole vectors, a show-ahead head held until popped
+  // ---------------------------------------------------------------------------
+
+  logic [TagW-1:0] whole_q;
+  logic [TagW-1:0] pops_q;
+  logic head_valid_past_q;
+  logic pop_past_q;
+  prior_head_t head_past_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      whole_q <= '0;
+      pops_q <= '0;
+      head_valid_past_q <= 1'b0;
+      pop_past_q <= 1'b0;
+    end else begin
+      if (running && prior_arrive_i && whole_q != SourceLimit) whole_q <= whole_q + 1'b1;
+      if (prior_pop) pops_q <= pops_q + 1'b1;
+      head_valid_past_q <= prior_head_valid_i;
+      pop_past_q <= prior_pop;
+    end
+    head_past_q <= prior_head_i;
+  end
+
+  // In an a priori job the head is the next vector to pop, and only once it
+  // is whole; the vector's index plus one stands in its first LLR bytes. In a
+  // plain job the head is left free.
+  always_comb begin
+    if (rst_n) begin
+      if (head_valid_past_q && !pop_past_q) begin
+        assume (prior_head_valid_i && prior_head_i == head_past_q);
+      end
+      if (prior_i && prior_head_valid_i) begin
+        assume (running && pops_q < whole_q);
+        assume (prior_head_i.la[TagW-1:0] == pops_q + 1'b1);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Vector source: indices in order, valid held until taken
   // ---------------------------------------------------------------------------
 
   logic source_pending_q;
   logic [TagW-1:0] source_count_q;
 
-  // A job holds at most 2^23 vectors, so no tag wraps
+  // A job holds at most 2^23 vectors, so no tag wraps. An a priori vector is
+  // admitted only once its a priori is whole.
   assign zvec_valid = running
-                    && (source_pending_q || (source_offer_i && source_count_q != SourceLimit));
+                    && (source_pending_q || (source_offer_i && source_count_q != SourceLimit
+                                             && (!prior_i || source_count_q < whole_q)));
 
   always_comb begin
     zvec = '0;
@@ -228,6 +278,25 @@ module kur_dispatch_fv
         assert (start.slot == SlotW'(handoff_slot));
         assert (start.cap == expected_cap);
         assert (!awaiting_q[handoff_slot]);
+      end
+    end
+  end
+
+  // A priori hand-off: one pop per vector with the head's LLRs, which also go
+  // to the slot store at the vector's slot; zeros and no pop in a plain job
+  always_comb begin
+    if (rst_n) begin
+      assert (prior_pop == (handoff && prior_i));
+      assert (prior_wr_valid == (handoff && prior_i));
+      assert (pops_q == (prior_i ? handoff_count_q : '0));
+      if (prior_pop) assert (prior_head_valid_i);
+      if (handoff && prior_i) begin
+        assert (start.la == prior_head_i.la && start.a_max == prior_head_i.a_max);
+        assert (start.la[TagW-1:0] == handoff_count_q + 1'b1);
+      end
+      if (!prior_i) assert (start.la == '0 && start.a_max == '0);
+      if (prior_wr_valid) begin
+        assert (prior_wr.slot == SlotW'(handoff_slot) && prior_wr.la == prior_head_i.la);
       end
     end
   end
@@ -364,6 +433,19 @@ module kur_dispatch_fv
     if (rst_n && res_valid && res.first) assert (res.nodes == expected_credit);
   end
 
+  // Every beat of an a priori record finds its own vector's row in the store
+  logic [Depth-1:0][TagW-1:0] store_tag_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_n && prior_wr_valid) store_tag_q[prior_wr.slot[1:0]] <= prior_wr.la[TagW-1:0];
+  end
+
+  always_comb begin
+    if (rst_n && prior_i && res_valid) begin
+      assert (store_tag_q[result_slot] == slot_seq_q[result_slot] + 1'b1);
+    end
+  end
+
   // No slot written again before its release, no grant above the limit
   always_comb begin
     if (rst_n) begin
@@ -431,6 +513,7 @@ module kur_dispatch_fv
       cover (handoff && handoff_count_q == TagW'(Depth));
       cover (handoff && handoff_count_q == TagW'(Depth) && slot_credit_q[0] != '0);
       cover (handoff && handoff_count_q == TagW'(Depth + 1));
+      cover (prior_i && prior_pop && handoff_count_q == TagW'(Depth));
     end
   end
 
@@ -490,6 +573,7 @@ module kur_dispatch_fv
   always_comb begin
     if (age_q == 4'd1) begin
       assert (source_count_q == '0 && handoff_count_q == '0 && out_count_q == '0);
+      assert (whole_q == '0 && pops_q == '0);
       assert (pool_q == '0 && awaiting_q == '0 && busy_q == '0 && present_q == '0);
       assert (!rob_wr_valid_q && !out_second_q);
       assert (!u_dispatch.u_result_arb.pipe_valid_q);
@@ -505,6 +589,8 @@ module kur_dispatch_fv
               == u_dispatch.u_queue_low.rd_ptr_q + u_dispatch.u_queue_low.count_q[0]);
       assert (source_count_q <= SourceLimit);
       if (source_pending_q) assert (source_count_q != SourceLimit);
+      assert (whole_q <= SourceLimit);
+      if (prior_i) assert (source_count_q <= whole_q);
       assert (source_count_q == handoff_count_q + queued);
       for (int index = 0; index < 2; index++) begin
         automatic logic pointer = u_dispatch.u_queue_low.rd_ptr_q + 1'(index);
@@ -539,6 +625,7 @@ module kur_dispatch_fv
       // Each slot holds its latest vector; caps until the write, then credits
       for (int slot = 0; slot < Depth; slot++) begin
         if (used[slot]) begin
+          if (prior_i) assert (store_tag_q[slot] == slot_seq_q[slot] + 1'b1);
           assert (slot_seq_q[slot][1:0] == 2'(slot));
           assert (slot_seq_q[slot] < handoff_count_q);
           assert (slot_seq_q[slot] + TagDepth >= handoff_count_q);
@@ -667,6 +754,9 @@ module kur_dispatch_fv
       if (!busy_q[1] && (awaiting_q & (awaiting_q - 1'b1)) != '0) assume (engine_claim_i[1]);
       if (!busy_q[1] && awaiting_q != '0 && !claim[0]) assume (engine_claim_i[1]);
       assume (res_ready_i && out_ready_i);
+      // A priori vectors arrive every cycle and the head shows at once
+      if (running) assume (prior_arrive_i);
+      if (prior_i && pops_q < whole_q) assume (prior_head_valid_i);
       handoff_bound: assert (handoff_wait_q < 4'(HandoffBound));
       release_bound: assert (release_wait_q < 4'(ReleaseBound));
     end
