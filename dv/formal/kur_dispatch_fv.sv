@@ -591,6 +591,7 @@ module kur_dispatch_fv
       if (source_pending_q) assert (source_count_q != SourceLimit);
       assert (whole_q <= SourceLimit);
       if (prior_i) assert (source_count_q <= whole_q);
+      if (prior_i && source_pending_q) assert (source_count_q < whole_q);
       assert (source_count_q == handoff_count_q + queued);
       for (int index = 0; index < 2; index++) begin
         automatic logic pointer = u_dispatch.u_queue_low.rd_ptr_q + 1'(index);
