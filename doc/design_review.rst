@@ -258,7 +258,9 @@ specified.
        the FIFO is emptied by its pointers.
      - ``top_prior_plain_after_abort_and_reset``, ``unit_dispatch`` (a plain
        job after a priori ones) and ``unit_soft_output`` (plain and
-       posterior jobs over stale rows)
+       posterior jobs over stale rows), each with the FIFO and slot store
+       assertions (:doc:`verification`), and ``make formal`` (zero LLRs and
+       no pop in a plain job, whatever the FIFO head holds)
    * - 27
      - Penalties, the widened radius, a second metric per level and the
        staged start grow the engine's metrics and storage.

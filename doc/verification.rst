@@ -1590,8 +1590,19 @@ wraps. Each engine claims any waiting vector whenever it likes and returns a
 record of one or two beats with any gaps. Budgets and credit limits stay
 below 16 and node counts below 32. A stand-in for the soft-output unit
 writes each record into its slot with the vector index plus one as its row,
-so that an unwritten row (zero) never looks like a vector. You run the
-proofs with:
+so that an unwritten row (zero) never looks like a vector.
+
+The harness's job may be an a priori job or a plain one, held for the run.
+The prior unit is not part of the proof. Its FIFO head is a free input under
+assumptions that stand for the prior unit's interface. In an a priori job a
+vector's a priori becomes whole at any time, and the source offers a vector
+only once its a priori is whole. The head is valid only while a whole
+vector has not been popped, it stays valid and unchanged until it is
+popped, and its first three LLR bytes hold the index plus one of the vector
+popped next. The other LLR bytes and ``a_max`` are free. In a plain job the
+head is free in every cycle, so it may hold anything.
+
+You run the proofs with:
 
 .. code-block:: sh
 
@@ -1616,14 +1627,16 @@ of 30 minutes, because the proof tool then exits with a non-zero code.
    * - ``progress``
      - bounded
      - 16
-     - with prompt engines and egress, a vector whose slot is free is
-       handed off within 6 cycles, and a written oldest slot starts leaving
-       within 5
+     - with prompt engines and egress, and in an a priori job with every
+       vector's a priori whole at once and the head shown as soon as it is
+       whole, a vector whose slot is free is handed off within 6 cycles, and
+       a written oldest slot starts leaving within 5
    * - ``reach``
      - cover
      - 13
-     - three vectors out, hand-offs into reused slots with credit, and the
-       first reuse with two-beat records and two-beat vectors
+     - three vectors out, hand-offs into reused slots with credit, the
+       first reuse with two-beat records and two-beat vectors, and a pop at
+       the first reuse in an a priori job
 
 The safety task is bounded at 16 cycles. That depth covers one full wrap of
 the four-entry buffer with the slowest records the harness's engines return,
@@ -1659,38 +1672,53 @@ the tag, slot and credit fields of the 512-bit reorder rows and the 205-bit
 queue entries, so their other bits stay zero and drop out of the model. In
 the model files of ``make formal`` the safety task shrinks from 1,214 flop
 bits and 3,610 memory bits to 1,036 flop bits. As memories they kept their
-full width and were not covered by the zero start value.
+full width and were not covered by the zero start value. The a priori part
+of the harness adds 666 flop bits, 519 of them the copy of the last cycle's
+head that the hold assumption compares with, so the safety task's model now
+has 1,702 flop bits.
 
-The times below were measured with ``make formal``, the tasks running one
-after another on one core (``taskset -c 3``) of an 8-core machine that other
-jobs kept busy. The wall time of a task runs from its start to the start of
-the next.
+The times below were measured with ``make formal`` on an 8-core machine
+that other jobs kept busy, not pinned to a core. Right before it, the same
+three tasks ran on the harness and design files of the revision before the
+a priori part was added. Each task's times are those its proof tool
+reports.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 28 18 18 18 18
 
    * - Task
      - Wall time (s)
      - Processor time (s)
+     - Without the a priori part, wall (s)
+     - Without, processor (s)
    * - ``safety``
-     - 247
-     - 241
+     - 204
+     - 203
+     - 176
+     - 174
    * - ``progress``
-     - 129
-     - 10
+     - 8
+     - 8
+     - 3
+     - 3
    * - ``reach``
-     - 14
-     - 12
+     - 6
+     - 7
+     - 5
+     - 5
    * - all of ``make formal``
-     - 390
-     - 266
+     - 219
+     - 218
+     - 187
+     - 182
 
-The progress task spent 121 s of its wall time in the model preparation,
-whose log shows 6 s for the script, so it waited for the machine. An earlier
-run on a core that other jobs shared (``taskset -c 7``) took 1,160 s of wall
-time and 523 s of processor time, 1,099 s and 503 s of them in the safety
-task.
+The a priori part therefore adds about 32 s of wall time, most of it in the
+safety task. An earlier run with the a priori part, at a higher load, took
+332 s (313 s of wall time and 276 s of processor time in the safety task).
+Earlier runs without it took 390 s on one core (``taskset -c 3``), 247 s
+and 241 s of it in the safety task, and 1,160 s of wall time and 523 s of
+processor time on a core that other jobs shared (``taskset -c 7``).
 
 With the release's harness, which checked every assertion again in the
 progress task and kept the memories as arrays, the safety and progress tasks
@@ -1703,18 +1731,22 @@ assertions over the harness's state and the design's state under the
 ``INVARIANTS`` define. They relate the vector queue to the source, the grant
 FIFO and the pool to the reference ledger's chain of grants, each slot's
 stored cap or credit to the slot's state, the result arbiter's beats to the
-engines, and the egress buffer to the vectors released. You run it with:
+engines, the egress buffer to the vectors released, and the source and the
+slot store rows to the whole a priori vectors and the hand-offs. You run it
+with:
 
 .. code-block:: sh
 
    make formal-induction
 
-The proof passes. With the memories mapped to flops, ``make
-formal-induction`` took 826 s of wall time and 696 s of processor time on the
-busy machine, not pinned to a core. Before the mapping it took 27 minutes on
-a loaded machine (18 minutes of processor time). It stays out of ``make
+The proof passes, with the a priori part of the harness included. It took
+437 s of wall time and 389 s of processor time on the busy machine, not
+pinned to a core. Without the a priori part and with the memories mapped to
+flops it had taken 826 s and 696 s, and before the mapping 27 minutes on a
+loaded machine (18 minutes of processor time), so the load of the machine
+weighs more in these figures than the model. It stays out of ``make
 formal``, because the bounded safety task checks the same assertions over 16
-cycles in about a third of the processor time.
+cycles in less processor time.
 
 Solver trials for moving the proofs into CI gave the following results, all
 on the loaded machine.
@@ -1789,6 +1821,23 @@ RTL assertions also run in the dispatch unit bench (``unit_dispatch``).
        on its last beat
      - ``kur_dispatch_check``: "released out of order or unwritten", "with
        none released or a wrong last", "differs from its row"
+   * - in an a priori job a pop comes with every hand-off and only then,
+       and only with a valid head, so the pops equal the hand-offs; a plain
+       job never pops
+     - ``kur_dispatch``: "a priori pop apart from an a priori hand-off", "a
+       priori FIFO popped with no head", "a priori pops after"
+   * - ``la`` and ``a_max`` of an a priori hand-off equal the FIFO head and
+       belong to the vector handed off, and both are zero in a plain job
+     - ``kur_dispatch``: "handed off without the FIFO head", "a priori LLRs
+       handed off in a plain job"; ``kur_prior``: "popped as vector"
+   * - a slot store write comes with every a priori hand-off and only then,
+       at the vector's slot with the LLRs handed off
+     - ``kur_dispatch``: "slot store write apart from an a priori
+       hand-off", "slot store write unlike the hand-off"
+   * - every beat of an a priori record finds its own vector's row in the
+       slot store
+     - ``kur_soft_output``: "written again before its record", "with no slot
+       store row", "differs from its write"
    * - ``progress``: hand-off within 6 cycles
      - ``kur_dispatch``: "ready engine left waiting with a vector offered";
        ``kur_ledger``: "no cap one cycle after a slot became available"
@@ -1799,6 +1848,157 @@ RTL assertions also run in the dispatch unit bench (``unit_dispatch``).
 The two ``progress`` bounds have no simulation twin of their own. Their
 assertions check the same rules cycle by cycle, from which the bounds
 follow for a prompt environment.
+
+Copies of the dispatcher with one fault each in the a priori hand-off fail
+the safety task within 4 cycles when its depth is lowered to 8: a hand-off
+that does not wait for the FIFO head, a pop and slot store write in plain
+jobs too, ``la`` shifted by a byte, the slot store written one slot ahead or
+with shifted LLRs, no pop for vector 0, and ``a_max`` passed on in a plain
+job. With the check of the write's slot also taken out of a copy of the
+harness, the slot fault fails the check of the rows that records find in
+the store, at step 7.
+
+A priori FIFO and slot store assertions
+---------------------------------------
+
+The prior unit and the soft-output unit check their stores with concurrent
+assertions at the end of each module, over a shadow of the store that is
+kept in simulation only.
+
+In ``kur_prior`` each FIFO entry is tagged at its write with the number of
+whole vectors of the job written before it, and a copy of its row and
+``A_max`` is kept. The entry is marked unread from its write until the RAM
+read, and the tag and copy follow it through the read register to the head.
+In ``kur_soft_output`` each row of the slot store is marked pending from its
+write at a hand-off until the last beat of that slot's record, and a copy of
+the row is kept. A record reads the row on every beat in extrinsic output
+and not at all in posterior output, but its last beat ends the row's wait in
+both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Assertion
+     - Fails when
+   * - ``kur_prior``: "written before its vector was read"
+     - a FIFO write lands on an entry that has not been read
+   * - ``kur_prior``: "read with no vector written since its last read"
+     - the RAM is read at an entry that holds no unread vector
+   * - ``kur_prior``: "pointers differ from the vectors written and read"
+     - the write or read address is not the job's count of vectors written
+       or read, modulo 128
+   * - ``kur_prior``: "unread count differs"
+     - the count of unread entries differs from the entries marked unread
+   * - ``kur_prior``: "lost or duplicated between the FIFO write and the
+       pop", "lost or duplicated between the RAM read and the pop"
+     - the vectors written (or read) less the vectors popped differ from the
+       vectors held in the RAM, the read register and the head (or in the
+       two registers)
+   * - ``kur_prior``: "popped as vector"
+     - the head popped is not vector p of the job, where p is the number of
+       pops of the job before it
+   * - ``kur_prior``: "differs from the vector written"
+     - the head's LLRs or ``A_max`` differ from the copy taken at the write
+   * - ``kur_prior``: "bytes past the job's vector", "its bytes give"
+     - the head has a non-zero byte at or above B, or its ``A_max`` is not
+       the largest magnitude of its bytes, computed from the head alone
+   * - ``kur_soft_output``: "written in a job without a priori LLRs"
+     - the slot store is written in a plain job
+   * - ``kur_soft_output``: "written again before its record"
+     - a row is written while the previous write to it still waits for its
+       record's last beat
+   * - ``kur_soft_output``: "with no slot store row"
+     - the first beat of a record of an a priori job finds no row waiting at
+       its slot, which also catches a write in the cycle of that beat
+   * - ``kur_soft_output``: "has a slot store row in a plain job"
+     - a beat of a plain job finds a row waiting at its slot
+   * - ``kur_soft_output``: "differs from its write"
+     - a row read differs from the copy of the last write to its slot
+
+Because the dispatcher writes row ``v mod 128`` at the hand-off of vector v
+and hands off in vector order (see `Formal proofs`_), these assertions
+together cover the order of both stores. They run in the unit benches of
+the prior unit (``unit_prior``, with behavioural RAMs and with the RAM
+macros), of the soft-output unit (``unit_soft_output``, both builds) and of
+the dispatcher (``unit_dispatch``), and in every top-level case of ``make
+test``.
+
+Each assertion of the table and each new dispatcher assertion of `Formal
+proofs`_ was seen to fail on a copy of the tree with a one-line fault, run
+in the unit bench named below. The copies are not kept in the repository.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 14 50
+
+   * - Fault
+     - Bench
+     - Assertions that failed
+   * - ``kur_prior``: the FIFO never full
+     - ``unit_prior``
+     - "written before its vector was read", "lost or duplicated between the
+       FIFO write and the pop", "unread count differs", and the existing
+       "FIFO occupancy out of range"
+   * - ``kur_prior``: the read address steps by 2
+     - ``unit_prior``
+     - "pointers differ", "unread count differs", "popped as vector", "read
+       with no vector written", and the head checks
+   * - ``kur_prior``: the unread count steps up by 2
+     - ``unit_prior``
+     - "lost or duplicated between the FIFO write and the pop", "unread
+       count differs", and the existing "FIFO occupancy out of range"
+   * - ``kur_prior``: the head is not cleared at a pop
+     - ``unit_prior``
+     - both "lost or duplicated", "popped as vector"
+   * - ``kur_prior``: the RAM is read one entry ahead
+     - ``unit_prior``
+     - "differs from the vector written", "its bytes give", "bytes past the
+       job's vector"
+   * - ``kur_prior``: bytes at or above B not zeroed
+     - ``unit_prior``
+     - "bytes past the job's vector"
+   * - ``kur_prior``: ``A_max`` takes one of the last two byte groups only
+     - ``unit_prior``
+     - "its bytes give"
+   * - ``kur_soft_output``: store written at the slot with bit 0 flipped
+     - ``unit_soft_output``
+     - "differs from its write"
+   * - ``kur_soft_output``: store read at the previous record's slot on a
+       first beat
+     - ``unit_soft_output``
+     - "differs from its write"
+   * - ``kur_dispatch``: slot store written whenever a vector is offered
+     - ``unit_dispatch``
+     - "written again before its record", "slot store write apart from an a
+       priori hand-off"
+   * - ``kur_dispatch``: pop and slot store write in plain jobs too
+     - ``unit_dispatch``
+     - "a priori pops after", "has a slot store row in a plain job",
+       "written in a job without a priori LLRs", "a priori FIFO popped with
+       no head", "slot store write apart from an a priori hand-off", and
+       the existing "a priori pop apart from an a priori hand-off"
+   * - ``kur_dispatch``: slot store written one slot ahead
+     - ``unit_dispatch``
+     - "slot store write unlike the hand-off", "with no slot store row",
+       "written again before its record"
+   * - ``kur_dispatch``: ``la`` shifted by one byte at the hand-off
+     - ``unit_dispatch``
+     - "handed off without the FIFO head", "slot store write unlike the
+       hand-off"
+   * - ``kur_dispatch``: ``a_max`` halved at the hand-off
+     - ``unit_dispatch``
+     - "handed off without the FIFO head"
+   * - ``kur_dispatch``: no pop at the hand-off of vector 0
+     - ``unit_dispatch``
+     - "a priori pops after", and the existing "a priori pop apart from an a
+       priori hand-off"
+
+A dispatcher that hands off an a priori vector without waiting for the FIFO
+head passes ``unit_dispatch``, because that bench always shows the head
+before the vector reaches the dispatcher, as the prior unit does in the
+block. The proof's head may be late, and ``make formal`` fails on that fault
+(see `Formal proofs`_).
 
 Mutants
 -------
