@@ -1911,7 +1911,10 @@ datapath lines. Rows are drawn and committed before any run, and a later
 draw only adds rows. A draw can be limited to some files and to the lines
 that changed since a revision. Rows ``m33`` to ``m42`` were drawn that way
 from the lines that the a priori mode added or changed in the a priori unit,
-the engine, the soft-output unit and the dispatcher. A row counts as follows:
+the engine, the soft-output unit and the dispatcher. That draw put no row on
+the dispatcher's a priori hand-off nor on the engine's nearest-index search,
+so rows ``m43`` to ``m46`` were drawn from the changed lines of those two
+files alone. A row counts as follows:
 
 .. list-table::
    :header-rows: 1
@@ -1962,18 +1965,20 @@ original module is elaborated once for every ``equiv`` proof on it. The ``equiv`
 proof pairs the ports, registers and wires of the original and the mutated
 module by name and proves every pair equal with the Yosys ``equiv`` passes,
 with each undefined value a free input, so it shows sequential equivalence
-from any common state for every value an X could stand for. Five controls,
+from any common state for every value an X could stand for. Seven controls,
 faults that change the behaviour of each module or wrapper it proves, must
 fail it in every run. ``dv/mutants/README.rst`` describes the proof and the controls.
 
-Rows ``m25``, ``m27`` and ``m29`` add one pass to a loop. A write with an
-out-of-range index has no effect and a read returns X (IEEE 1800-2017,
-sections 7.4.6 and 11.5.1). The extra passes of ``m27`` and ``m29`` only
-write out of range (``square_q[Layers]``, ``a1_prod[LaneAMults]``), so the
-X from the reads that feed them goes nowhere. The extra pass of ``m25``
+Rows ``m25``, ``m27``, ``m29``, ``m45`` and ``m46`` add one pass to a loop.
+A write with an out-of-range index has no effect and a read returns X (IEEE
+1800-2017, sections 7.4.6 and 11.5.1). The extra passes of ``m27``,
+``m29``, ``m45`` and ``m46`` only write out of range (``square_q[Layers]``,
+``a1_prod[LaneAMults]``, ``near[4]`` and ``far_cost[4]`` of the
+nearest-index search, ``quads[4]`` of its comparison tree), so the X from
+the reads that feed them goes nowhere. The extra pass of ``m25``
 (``s = 8``) is guarded by ``s < 2 * pam_bits(...)``, which is false since
 ``pam_bits`` is at most 4, so it neither reads ``bits[8]`` nor writes. None
-of the three can change a port in a four-state simulation, so no test can
+of the five can change a port in a four-state simulation, so no test can
 kill them, and their proofs confirm that they are equivalent.
 
 Rows ``m33`` to ``m42`` lie on the a priori lines, and ``m33`` to ``m37``
@@ -1990,6 +1995,17 @@ was, on the level registers of the path. Row ``m33`` keeps the a priori
 FIFO's head from ever loading, and the a priori unit bench reached its
 watchdog of 20 million cycles only after 474 s. That bench now ends at the
 first job that passes its own cycle watchdog, which takes seconds.
+
+Rows ``m43`` and ``m44`` are control rows on the dispatcher's a priori
+hand-off. Row ``m43`` fills the slot-store write record with ones before its
+fields are set. The record holds only the slot and the LLRs, and the next
+two lines set both, so the row is equivalent and its proof on
+``kur_dispatch`` confirms it. Row ``m44`` hands off an ``a_max`` of all ones
+in a plain job, where :doc:`dispatch` requires zero. The dispatcher's own
+assertion on that rule stops the bench right after reset. The engine models
+of the dispatch bench check the same rule at every hand-off, and with that
+assertion deleted from a copy of the mutant they failed the run at the first
+hand-off, so the bench kills the row without the assertion too.
 
 Row ``m40`` sets the read view of the engine's unused path slots 6 and 7 to
 all ones. Those slots reach a port of ``kur_tse_update`` only when
