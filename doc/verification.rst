@@ -2018,21 +2018,25 @@ Results
 ~~~~~~~
 
 The last run of ``make mutants JOBS=2`` under ``taskset -c 0,1`` on the
-8-core machine, with the compiler cache filled by the regression's unit
-entries as in CI, took 816 s (1,281 s of processor time) and ended
-``40 passed, 0 failed``. Other jobs kept the machine busy (load average 10
-to 18), so the two jobs got 156 percent of a core between them. The same
-run of the 32 earlier rows on a quieter machine took 523 s (1,032 s of
-processor time), and from an empty cache 1,117 s (2,223 s). The a priori
-rows with their three baselines, the wrapper's original and control ``c05``
-took 449 s of the two jobs' time in the last run, and ``c05`` puts the
-controls' lint into a second copy (59 s for both copies). Of the 42 rows, 31 are
-killed by unit benches, 7 are proved equivalent, 2 are waived (``m10``,
-``m19``) and 2 are removed (``m02`` does not build, and the line of ``m16``
-is gone). All five controls were caught. The proved rows are listed below,
-and each time leaves out the elaboration of the original, which the proofs
-on one module or wrapper share. The times of the earlier rows are from
-the run on the quieter machine:
+8-core machine took 911 s (1,638 s of processor time) and ended
+``44 passed, 0 failed``. Its compiler cache held only the dispatch bench's
+objects, so every other baseline was compiled in the run (440 hits, 157
+misses). Other jobs kept the machine busy (load average 10 to 22). The
+run of the 32 earlier rows on a quieter machine, with the cache filled by
+the regression's unit entries as in CI, took 523 s (1,032 s of processor
+time), and from an empty cache 1,117 s (2,223 s). In the last run, rows
+``m33`` to ``m42`` with their three baselines, the wrapper's original and
+control ``c05`` took 457 s of the two jobs' time, and ``c05`` puts the
+controls' lint into a second copy (63 s for both copies). Rows ``m43`` to
+``m46`` took 73 s, and their controls ``c06`` and ``c07`` with the two
+originals 70 s. The dispatch bench's baseline was already run for earlier
+rows. Of the 46 rows, 32 are killed by unit benches, 10 are proved
+equivalent, 2 are waived (``m10``, ``m19``) and 2 are removed (``m02`` does
+not build, and the line of ``m16`` is gone). All seven controls were caught.
+The proved rows are listed below, and each time leaves out the elaboration
+of the original, which the proofs on one module or wrapper share. The times
+of ``m17`` to ``m29`` are from the run on the quieter machine, and the
+others from the last run:
 
 .. list-table::
    :header-rows: 1
@@ -2071,4 +2075,17 @@ the run on the quieter machine:
    * - ``m40``
      - ``kur_tse_update_turns``
      - all-ones read view of the unused path slots
-     - ``equiv``, 52 s
+     - ``equiv``, 50 s
+   * - ``m43``
+     - ``kur_dispatch``
+     - all-ones default of the slot-store write record, whose every field
+       is set after it
+     - ``equiv``, 59 s
+   * - ``m45``
+     - ``kur_tse_nearest``
+     - one more pass of the loop that picks the nearer half of each code bit
+     - ``equiv``, 3 s
+   * - ``m46``
+     - ``kur_tse_nearest``
+     - one more pass of the quad level of the comparison tree
+     - ``equiv``, 2 s
