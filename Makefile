@@ -144,16 +144,19 @@ gate-top:
 
 # Netlist from X: control outputs known in reset and after it, and unknown
 # without it, so the check is seen to fail
+GATE_RESET_SUMMARY := ^(  [a-z_]|[0-9]+ (cycles|passed))
 gate-reset:
 	@test -s $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST)"; exit 1; }
 	mkdir -p $(GATE_DIR)
 	@echo "gate: $(GATE_SIZE) netlist from X, reset applied"
 	$(call gate_reset_run,$(GATE_NETLIST),$(GATE_DIR)/reset.log,); \
-		status=$$?; tail -n 2 $(GATE_DIR)/reset.log; exit $$status
-	@echo "gate: $(GATE_SIZE) netlist from X, reset held off (must fail)"
+		status=$$?; grep -E "$(GATE_RESET_SUMMARY)" $(GATE_DIR)/reset.log; \
+		grep -Eq "^[1-9][0-9]* passed, 0 failed" $(GATE_DIR)/reset.log && test $$status -eq 0
+	@echo "gate: $(GATE_SIZE) netlist from X, reset held off (must fail, the a priori ready among the outputs)"
 	$(call gate_reset_run,$(GATE_NETLIST),$(GATE_DIR)/no_reset.log,+no_reset); \
-		status=$$?; tail -n 2 $(GATE_DIR)/no_reset.log; \
-		grep -Eq "^[0-9]+ passed, [1-9][0-9]* failed" $(GATE_DIR)/no_reset.log && test $$status -ne 0
+		status=$$?; grep -E "$(GATE_RESET_SUMMARY)" $(GATE_DIR)/no_reset.log; \
+		grep -Eq "^[0-9]+ passed, [1-9][0-9]* failed" $(GATE_DIR)/no_reset.log && \
+		grep -q "^  s_axis_prior_rsp_o\[0\]: [1-9]" $(GATE_DIR)/no_reset.log && test $$status -ne 0
 
 clean:
 	rm -rf $(BUILD)
