@@ -117,14 +117,14 @@ layout, and `tools/README.rst` lists the tools behind each step.
 | same eight runs, block egress against the fixed-point exhaustive MAP result | equal on every vector | equal on all 80,000 vectors | `make test` (`top_prior_accuracy_*`) |
 | engine with a priori LLRs against fixed-point exhaustive MAP (no cap) and its own reference, both output modes, weights up to their largest value | equal, no metric past its width | 1,560 records bit-exact (1,512 with a priori LLRs, 72 aborted), 288 exhaustive and invariant checks, no bound assertion fired | `make test` (`unit_tse_prior`, `unit_tse_prior_big`) |
 | starts that wait in the engine's hand-off register behind a refused result record, with every vector bit-exact | a directed case that makes it happen many times | 75 in the engine bench's two wait cases (against 1 in 354 starts before); 60 a run at the top level with the testbench stalling the result path (the case fails below 40) | `make test` (`unit_tse`, `top_corner_result_fifo_full`) |
-| RTL line and branch coverage over the regression and unit benches | at least 90 % | 97.6 % of lines and 95.8 % of branches before exclusions; 99.5 % and 99.3 % after 74 excluded points, each with its reason; 69 of 69 cover points hit | `make coverage` |
-| proofs of the dispatcher, ledger and reorder buffer (4-entry buffer, 2 engines) | pass | safety and progress pass bounded at 16 cycles and every cover is reached within 13 (`make formal`, 390 s on one core); safety proved unbounded by k-induction (`make formal-induction`, 826 s) | `make formal`, `make formal-induction` |
-| one-line RTL faults | every row killed, proved or one of two waivers | 22 killed, 6 proved, 2 waived, 2 removed, none open; the proof method caught 4 of 4 control faults | `make mutants` |
+| RTL line and branch coverage over the regression and unit benches | at least 90 % | 97.8 % of lines and 96.1 % of branches before exclusions; 99.6 % and 99.4 % after 84 excluded points, each with its reason; 80 of 80 cover points hit, 11 of them on the a priori mode (skip, widened visit, empty record, start staged in a path's last step, codes 9 to 11, dropped older frame, full FIFO, extrinsic and posterior output) | `make coverage` |
+| proofs of the dispatcher, ledger and reorder buffer (4-entry buffer, 2 engines), with plain and a priori jobs (FIFO head, pop, hand-off of la and a_max, slot-store write) | pass | safety and progress pass bounded at 16 cycles and every cover is reached within 12 (`make formal`, 219 s on a loaded machine, 187 s without the a priori part); safety proved unbounded by k-induction (`make formal-induction`, 437 s) | `make formal`, `make formal-induction` |
+| one-line RTL faults | every row killed, proved or one of two waivers | 32 killed, 10 proved, 2 waived, 2 removed, none open (14 rows on the a priori lines: 10 killed, two of them after checks were added to the a priori unit bench and the engine bench, and 4 proved, one of them on a wrapper that limits the path index to the values its parent drives); the proof method caught 7 of 7 control faults | `make mutants` |
 | CI run time, `.ci/run` on a clean clone with an empty HOME | at most 70 minutes on two cores (`taskset -c 0,1`), about 30 on eight | two cores, with the a priori mode: 2,827 s (elab 2, test 2,145, coverage 132, mutants 548, with formal 580 and lint 263 beside them), on the revision before this row was written. Eight cores, measured before the a priori mode: 1,066 s | `.ci/run` |
 | whole block at the ASAP7 slow corner, 3.0 ns, with the a priori mode | no negative slack | 4,736,143 cells (the twelve engines 3,925,188, the a priori unit 10,048); worst setup slack -40 ps by the layout estimate (the job unit's code through the stream unit's egress commit and back, see known issues); -471 ps by netlist timing (Gram and Cholesky unit), which is pessimistic. Before the a priori mode: 3,743,832 cells, +11 ps | `make synth` |
 | unit layouts, WC and BC corners, 3.0 ns, one engine and every other unit at full size, each against the crossing budgets of `syn/crossings.tcl` | every net routed, no DRC, no negative slack, routed netlist equal to RTL | 10 of 11 units pass every check; the engine (290,975 cells) misses setup at WC by 66.8 ps (see known issues), and passes every other check; worst passing WC setup slack +18.1 ps (`kur_gram_chol`), worst hold slack +13.7 ps (the engine, BC); figures and the revision of each layout in `syn/README.rst` | `make pnr` (`make pnr-<unit>`) |
-| block netlist with two engines, `ul_smoke` from random state | egress bit-exact | 33 of 33 checks, egress bit-exact | `make gate-top GATE_SIZE=reduced` |
-| block netlist from unknown state, full size and with two engines | every control output known after reset | 72 of 72 checks on each; 72 of 72 fail on each with the reset held off | `make gate-reset`, `make gate-reset GATE_SIZE=reduced` |
+| block netlist with two engines, `prior_smoke` (two a priori jobs, extrinsic and posterior output) from random state | egress bit-exact | 34 of 34 checks, egress bit-exact; `ul_smoke` 33 of 33 on the netlist of release 1.0, not run again | `make gate-top GATE_SIZE=reduced GATE_CASE=prior_smoke` |
+| block netlist from unknown state, full size and with two engines | every control output known after reset, the a priori port's tready among them | 792 of 792 checks on each (11 control outputs in 72 cycles); 594 of 792 fail on each with the reset held off, the a priori tready in 72 of 72 cycles | `make gate-reset`, `make gate-reset GATE_SIZE=reduced` |
 
 In the accuracy runs an LLR of 0 carries no sign, so the hard-decision
 figures are those of the fixed-point hypothesis, which the egress matches on
