@@ -9,7 +9,8 @@ import sys
 RESULT = re.compile(
     r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); "
     r"the clock of (\d+) ps is (met with|missed by) ([\d.]+) ps")
-LATEST = re.compile(r"\[FLOW-046\] the latest path runs from (\S+) to (\S+?)(?: in module \S+?)?[,;]")
+LATEST = re.compile(
+    r"\[FLOW-046\] the latest path runs from (\S+) to (\S+?)(?: in module \S+?)?(?:[,;]| over )")
 SECTION = re.compile(r"^=== (.+) ===$")
 CELL_LINE = re.compile(r"^\s+(\d+)\s+(?:[\d.]+|-)\s+(\S+)$")
 SUBMODULE = re.compile(r"^\s+(\d+)\s+-\s+(\S+)$")
