@@ -121,7 +121,7 @@ layout, and `tools/README.rst` lists the tools behind each step.
 | proofs of the dispatcher, ledger and reorder buffer (4-entry buffer, 2 engines), with plain and a priori jobs (FIFO head, pop, hand-off of la and a_max, slot-store write) | pass | safety and progress pass bounded at 16 cycles and every cover is reached within 12 (`make formal`, 219 s on a loaded machine, 187 s without the a priori part); safety proved unbounded by k-induction (`make formal-induction`, 437 s) | `make formal`, `make formal-induction` |
 | one-line RTL faults | every row killed, proved or one of two waivers | 32 killed, 10 proved, 2 waived, 2 removed, none open (14 rows on the a priori lines: 10 killed, two of them after checks were added to the a priori unit bench and the engine bench, and 4 proved, one of them on a wrapper that limits the path index to the values its parent drives); the proof method caught 7 of 7 control faults | `make mutants` |
 | CI run time, `.ci/run` on a clean clone with an empty HOME | at most 70 minutes on two cores (`taskset -c 0,1`), about 30 on eight | two cores, with the a priori mode: 2,827 s (elab 2, test 2,145, coverage 132, mutants 548, with formal 580 and lint 263 beside them), on the revision before this row was written. Eight cores, measured before the a priori mode: 1,066 s | `.ci/run` |
-| whole block at the ASAP7 slow corner, 3.0 ns, with the a priori mode | no negative slack | 4,736,143 cells (the twelve engines 3,925,188, the a priori unit 10,048); worst setup slack -40 ps by the layout estimate (the job unit's code through the stream unit's egress commit and back, see known issues); -471 ps by netlist timing (Gram and Cholesky unit), which is pessimistic. Before the a priori mode: 3,743,832 cells, +11 ps | `make synth` |
+| whole block at the ASAP7 slow corner, 3.0 ns, with the a priori mode | no negative slack | 4,735,166 cells (the twelve engines 3,921,240, the a priori unit 10,519); worst setup slack -16 ps by the layout estimate, on registers that drive unit ports against port times set by synthesis (Gram and Cholesky unit `row_o`), after two attempts (see known issues); -557 ps by netlist timing, all ten worst paths inside the Gram and Cholesky unit, which is pessimistic. Before the a priori mode: 3,743,832 cells, +11 ps | `make synth` |
 | unit layouts, WC and BC corners, 3.0 ns, one engine and every other unit at full size, each against the crossing budgets of `syn/crossings.tcl` | every net routed, no DRC, no negative slack, routed netlist equal to RTL | 10 of 11 units pass every check; the engine (290,975 cells) misses setup at WC by 66.8 ps (see known issues), and passes every other check; worst passing WC setup slack +18.1 ps (`kur_gram_chol`), worst hold slack +13.7 ps (the engine, BC); figures and the revision of each layout in `syn/README.rst` | `make pnr` (`make pnr-<unit>`) |
 | block netlist with two engines, `prior_smoke` (two a priori jobs, extrinsic and posterior output) from random state | egress bit-exact | 34 of 34 checks, egress bit-exact; `ul_smoke` 33 of 33 on the netlist of release 1.0, not run again | `make gate-top GATE_SIZE=reduced GATE_CASE=prior_smoke` |
 | block netlist from unknown state, full size and with two engines | every control output known after reset, the a priori port's tready among them | 792 of 792 checks on each (11 control outputs in 72 cycles); 594 of 792 fail on each with the reset held off, the a priori tready in 72 of 72 cycles | `make gate-reset`, `make gate-reset GATE_SIZE=reduced` |
@@ -141,23 +141,26 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   to three cycles to a hold, and the shorter result path took back two. At
   8 layers it is 435 against 450.56. The rates stay within their targets,
   and no result depends on the hold, because caps depend only on the data.
-- With the a priori mode the whole block misses 3.0 ns by 40 ps by the
-  layout estimate of `make synth`. The path runs from the job unit's kept
-  code through the stream unit's egress commit, which the check at a kept a
-  priori code loads further, back into the job unit. Register outputs of the
-  a priori unit, the stream unit and the dispatcher (`err_o`, `res_o`) miss
-  by 8 to 15 ps, and 253 register bits came out constant against 126
-  before (`syn/constant_registers.rst` lists the earlier 126 only). Before
-  the a priori mode the block met with 11 ps to spare, and earlier runs
-  missed by 30 to 60 ps, each time in another unit. By netlist timing
-  (ideal clock, wires from the area) the Gram and Cholesky unit shows paths
-  of -471 ps.
-- Gate-level simulation of the top-level case ran on a netlist of the block
-  with two engines (`make synth-reduced`). That case on the
-  1.28-million-cell netlist took 21 minutes and 11.2 GB, and at the ratio
-  seen in the reset check the full netlist would need about 28 GB, more
-  than the 23 GB machine has. The reset check from unknown state ran on the
-  full netlist as well.
+- `make synth` misses 3.0 ns by 16 ps by the layout estimate, after two
+  attempts: the job unit's code no longer waits for its tie compare on the
+  loop through the stream unit's egress commit (from -40 ps), and synthesis
+  was tried with a higher effort, a speed goal and units built in place
+  (best -15.4 ps with the speed goal, not adopted). The misses are
+  registers that drive unit ports (`row_o` of the Gram and Cholesky unit,
+  `release_ctx_o`, `res_o`, `err_o`) against port times that synthesis sets
+  itself. Above 4 million cells synthesis no longer times the assembled
+  block, so paths across unit borders are timed only by the unit layouts
+  against the crossing budgets (`syn/README.rst`, Whole block). By netlist
+  timing (ideal clock, wires from the area) the Gram and Cholesky unit
+  shows paths of -557 ps.
+- Gate-level simulation of a top-level case runs on a netlist of the block
+  with two engines (`make synth-reduced`). `prior_smoke` took 13 minutes
+  and 12.4 GB on its 1.46-million-cell netlist, and at the ratio seen in
+  the reset check the full netlist would need about 30 GB, more than the
+  23 GB machine has. The reset check from unknown state ran on the full
+  netlist as well. `ul_smoke` was not run again on a netlist after release
+  1.0, and `prior_smoke` sends no a priori beat in the first cycle after
+  reset.
 - Starts that wait in the engine's hand-off register, because the
   announced path's record was refused, stay rare at the top level (0 to 3 a
   run) unless the testbench stalls the result path. The soft-output unit
@@ -175,11 +178,11 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   periods. In the block this would show as a long reorder slot hold, not as
   a wrong result (reasoned, not run), and whether the result arbiter's
   grants can fall into such a pattern under load was not measured.
-- Synthesis records 126 register bits that came out constant (`make
-  synth`), none of them in the engines. `syn/constant_registers.rst` lists
-  each with its reason, from the register record. The 65 bits of the Gram
-  and Cholesky unit could be narrowed in the same way as the engine's and
-  have not been.
+- Synthesis records 253 register bits that came out constant (`make
+  synth`), 7 in each engine. `syn/constant_registers.rst` lists each with
+  its reason, from the register record. Some bits of the Gram and Cholesky
+  unit (among them the unused register of its constant program) and the top
+  bit of the engine's clip distance could be narrowed and have not been.
 - The engine misses setup at WC by 66.8 ps when laid out against the
   crossing budgets (`make pnr-kur_tse`), on `start_i` into its hand-off
   register and `res_ready_i` into its result FIFO. Hold repair puts some
@@ -188,9 +191,6 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   (`syn/README.rst`, Layout), and the second moved the miss to the result
   port and made the dispatcher miss too. The same RTL met the constraints
   of release 1.0.
-- The layouts rerun here were not followed by the gate-level runs
-  (`make gate-reset`, `make gate-top`), whose figures are those of the
-  release 1.0 netlist.
 - Searches with no cap at 4-layer 16-QAM and 3 dB run at about 73 cycles a
   vector against 13.6 from the engines' node rate alone. No rate is
   specified for uncapped searches. The likely cause, not measured, is the
@@ -216,16 +216,31 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   not been laid out again, the gate-level runs have not been repeated, and
   the mutant table has no rows on its lines yet. The layout figures above
   are those of the RTL before it.
-- The eight a priori accuracy runs write their coverage data, but `make
-  test` does not hand their script to the coverage step, so the coverage
-  figures leave them out. The test plan's cover points have none for the a
-  priori mode (skips, empty records, the widened radius, a start staged in
-  a path's last step). The engine bench's case writer counts skips and
-  empty records in its reference model, not in the RTL.
-- The dispatcher's proofs (`make formal`) tie the a priori FIFO head to
-  zero, because the harness's job has no a priori flag, so the pop, the
-  head and the slot-store write are checked in simulation only
-  (`unit_dispatch` and the top-level cases).
+- The dispatcher bench (`unit_dispatch`) always offers the a priori FIFO
+  head in time, so a dispatcher that handed off an a priori vector without
+  waiting for its head would pass it; only `make formal` catches that. The
+  proof's assumptions on the head stand for the a priori unit's interface
+  as specified and are not proved against `kur_prior`.
+- The cover point for a visit that only the widening `Wa` lets in leaves
+  out jobs with T = 16, where the counter term of the radius does not carry
+  the whole `Wa`, so it is not shown in the accuracy runs. `code_prior_tag`
+  is hit once (`top_prior_errors`), and a start staged in a path's last step
+  is hit only in the rate runs and a few stressed cases, so it depends on
+  the engines' timing. In the engine bench the RTL counts 18,660 skips
+  against the model's 18,686; the difference lies in aborted vectors, which
+  the model runs to their end, and was not traced vector by vector.
+- Two mutant rows rest on more than a port-level test. `m40` is proved on a
+  wrapper that limits the engine's path index to 0 to 5, which rests on
+  reading `kur_tse_step` (its turn count resets to 0 and wraps after path
+  5) and is not proved. `m42` is killed by a check in the engine bench that
+  reads the update stage's level registers, because the level it writes
+  can never be selected. Three of the four rows drawn on the dispatcher's
+  hand-off and the nearest-index search are equivalent, the hand-off
+  conditions were in the pool but not drawn, and the draw's operators
+  cannot change the FIFO pop or the slot-store write valid.
+- The assertions on the a priori FIFO and the slot store keep a
+  simulation-only copy of every entry. They run in Verilator; whether the
+  four-state simulator evaluates them was not checked.
 - With extrinsic output the widening `Wa` saturates at 2^24 - 1 when a
   priori LLRs are worth more than 256 metric units, which needs an LLR clip
   below 127 or a saturated clip distance. A bit whose penalty then exceeds
