@@ -3,6 +3,7 @@
 #
 # tools/eqcheck_job.sh UNIT LIB... > eq.yaml
 # The job runs in the unit's synthesis folder, with its inputs in in/.
+# EQCHECK_THREADS and EQCHECK_BUDGET_S (wall seconds) override 4 and 1800.
 set -euo pipefail
 
 unit=$1
@@ -25,5 +26,5 @@ echo "clock: ['clk_i']"
 echo "hints: ['in/st']"
 echo "report_json: eq_report.json"
 echo "log_file: eq.log"
-echo "budget_wall_s: 1800"
+echo "budget_wall_s: ${EQCHECK_BUDGET_S:-1800}"
 echo "threads: ${EQCHECK_THREADS:-4}"
