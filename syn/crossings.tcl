@@ -450,8 +450,10 @@ crossing solution_valid -wire near -launch 1200 -capture 1650 \
   -from {kur_trisolve zvec_valid_o} \
   -to {kur_dispatch zvec_valid_i}
 # The dispatcher writes each solution bit into one entry of its two vector
-# queues, a fan-out of 32 behind the hold buffers of the port.
-crossing solution -wire near -launch 2500 -capture enable \
+# queues, a fan-out of 32 behind the hold buffers of the port. Those buffers
+# come to some 650 ps at WC, so the capture takes 100 ps more than the enable
+# share, from the launch of the solver's output FIFO.
+crossing solution -wire near -launch 2400 -capture 450 \
   -from {kur_trisolve zvec_o*} \
   -to {kur_dispatch zvec_i*}
 crossing solution_ready -wire near -launch 1200 -capture 1650 \
