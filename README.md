@@ -122,7 +122,7 @@ layout, and `tools/README.rst` lists the tools behind each step.
 | one-line RTL faults | every row killed, proved or one of two waivers | 32 killed, 10 proved, 2 waived, 2 removed, none open (14 rows on the a priori lines: 10 killed, two of them after checks were added to the a priori unit bench and the engine bench, and 4 proved, one of them on a wrapper that limits the path index to the values its parent drives); the proof method caught 7 of 7 control faults | `make mutants` |
 | CI run time, `.ci/run` on a clean clone with an empty HOME | at most 70 minutes on two cores (`taskset -c 0,1`), about 30 on eight | two cores, with the a priori mode: 2,827 s (elab 2, test 2,145, coverage 132, mutants 548, with formal 580 and lint 263 beside them), on the revision before this row was written. Eight cores, measured before the a priori mode: 1,066 s | `.ci/run` |
 | whole block at the ASAP7 slow corner, 3.0 ns, with the a priori mode | no negative slack | 4,735,166 cells (the twelve engines 3,921,240, the a priori unit 10,519); worst setup slack -16 ps by the layout estimate, on registers that drive unit ports against port times set by synthesis (Gram and Cholesky unit `row_o`), after two attempts (see known issues); -557 ps by netlist timing, all ten worst paths inside the Gram and Cholesky unit, which is pessimistic. Before the a priori mode: 3,743,832 cells, +11 ps | `make synth` |
-| unit layouts, WC and BC corners, 3.0 ns, one engine and every other unit at full size, each against the crossing budgets of `syn/crossings.tcl` | every net routed, no DRC, no negative slack, routed netlist equal to RTL | 10 of 11 units pass every check; the engine (290,975 cells) misses setup at WC by 66.8 ps (see known issues), and passes every other check; worst passing WC setup slack +18.1 ps (`kur_gram_chol`), worst hold slack +13.7 ps (the engine, BC); figures and the revision of each layout in `syn/README.rst` | `make pnr` (`make pnr-<unit>`) |
+| unit layouts, WC and BC corners, 3.0 ns, one engine and every other unit at full size, each against the crossing budgets of `syn/crossings.tcl` | every net routed, no DRC, no negative slack, routed netlist equal to RTL | 11 of 12 units pass every check, among them the seven other units whose RTL the a priori mode changed (`kur_prior`, `kur_dispatch` at the second attempt, `kur_soft_output`, `kur_job`, `kur_stream`, `kur_context`, `kur_gram_chol`); the engine (379,348 cells) misses setup at WC by 65.3 ps after two attempts and its equivalence check ended undecided (see known issues), with every net routed and no DRC; worst passing WC setup slack +8.6 ps (`kur_gram_chol`), worst hold slack +8.3 ps (`kur_prior`, BC); the MAC array, solver, DMA and register units are those of release 1.0, whose RTL is unchanged; figures and the revision of each layout in `syn/README.rst` | `make pnr` (`make pnr-<unit>`) |
 | block netlist with two engines, `prior_smoke` (two a priori jobs, extrinsic and posterior output) from random state | egress bit-exact | 34 of 34 checks, egress bit-exact; `ul_smoke` 33 of 33 on the netlist of release 1.0, not run again | `make gate-top GATE_SIZE=reduced GATE_CASE=prior_smoke` |
 | block netlist from unknown state, full size and with two engines | every control output known after reset, the a priori port's tready among them | 792 of 792 checks on each (11 control outputs in 72 cycles); 594 of 792 fail on each with the reset held off, the a priori tready in 72 of 72 cycles | `make gate-reset`, `make gate-reset GATE_SIZE=reduced` |
 
@@ -183,14 +183,19 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   its reason, from the register record. Some bits of the Gram and Cholesky
   unit (among them the unused register of its constant program) and the top
   bit of the engine's clip distance could be narrowed and have not been.
-- The engine misses setup at WC by 66.8 ps when laid out against the
-  crossing budgets (`make pnr-kur_tse`), on `start_i` into its hand-off
-  register and `res_ready_i` into its result FIFO. Hold repair puts some
-  380 ps of buffers on each far input, because the minimum input delay of
-  100 ps lies far below the engine's own clock tree. Two attempts were made
-  (`syn/README.rst`, Layout), and the second moved the miss to the result
-  port and made the dispatcher miss too. The same RTL met the constraints
-  of release 1.0.
+- The engine misses setup at WC by 65.3 ps when laid out against the
+  crossing budgets (`make pnr-kur_tse`), after two attempts on the a priori
+  RTL: the settings of release 1.0 (-78.3 ps, on `start_i` into the
+  hand-off register, behind some 460 ps of hold buffers that neither corner
+  needs), then no hold repair after global routing and 40 percent
+  utilization (-65.3 ps, now on `res_o` from the result FIFO's read
+  multiplexer). In both runs the equivalence check of the routed netlist
+  ended undecided (wall budgets of 1,800 and 2,700 s), so the engine's
+  routed netlist is not proved equal to its RTL. Registering the result
+  port on both sides and a minimum input delay that stands for the
+  launching unit's clock tree are the candidate fixes (`syn/README.rst`,
+  Layout). Before the a priori mode the engine missed by 66.8 ps against
+  the crossing budgets and was proved equal.
 - Searches with no cap at 4-layer 16-QAM and 3 dB run at about 73 cycles a
   vector against 13.6 from the engines' node rate alone. No rate is
   specified for uncapped searches. The likely cause, not measured, is the
@@ -198,7 +203,7 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   a vector with thousands of nodes holds its slot for tens of thousands of
   cycles, and hand-off stops once the window is full.
 - The unbounded proof of the dispatcher's safety properties
-  (`make formal-induction`, 826 s) is not run in CI, which runs the bounded
+  (`make formal-induction`, 437 s) is not run in CI, which runs the bounded
   proof at depth 16.
 - The progress bounds of the dispatcher proof are checked over 16 cycles
   only. Within them the hand-off wait never passes 0 and the release wait
@@ -209,13 +214,13 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   is cleared when an older vector in that slot leaves and may then hide a
   newer vector's write. That reading of the harness was found by reasoning
   and is not confirmed by a trace.
-
-- The a priori mode is not closed yet. The units whose RTL it changed
-  (`kur_prior`, which is new, the engine, the dispatcher, the soft-output
-  unit, the job unit, the stream unit and the Gram and Cholesky unit) have
-  not been laid out again, the gate-level runs have not been repeated, and
-  the mutant table has no rows on its lines yet. The layout figures above
-  are those of the RTL before it.
+- The dispatcher is laid out at 16 percent utilization, because its a
+  priori ports bring it to 9,652 pins, and the solution crossing gives it
+  100 ps of the solver's share. The solver was not laid out again with
+  that split; its layout of release 1.0 met every WC path with 257.5 ps or
+  more, so it keeps at least 157.5 ps. The MAC array and the solver now
+  carry unused port bits of the job and broadcast structs and were not laid
+  out again.
 - The dispatcher bench (`unit_dispatch`) always offers the a priori FIFO
   head in time, so a dispatcher that handed off an a priori vector without
   waiting for its head would pass it; only `make formal` catches that. The
@@ -255,10 +260,12 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
 
 ## Release
 
-The version register reads release 1.0 (`VERSION` = 0x00010000). Every
-feature of the requirements is built and runs at the top level, the
-measured results above name the make target behind each figure, and none of
-the known issues is a data corruption or a hang. Not run for release 1.0:
-the top-level case on the full-size netlist (see known issues). The a priori
-mode is built and runs at the top level, but its layouts, gate-level runs
-and mutant rows are not done yet, so it is not part of a release.
+This is release 1.1 (`VERSION` = 0x00010001, major 1, minor 1). It adds the
+a priori mode to release 1.0, whose plain jobs and downlink it leaves
+bit-identical. The measured results above name the make target behind each
+figure, and none of the known issues is a data corruption or a hang. The
+release misses two figures of the requirements after two attempts each,
+both listed in the known issues: the whole-block synthesis by 16 ps by the
+layout estimate, and the engine's layout by 65.3 ps at WC, whose routed
+netlist is also not proved equal to its RTL. Not run for the release: the
+top-level case on the full-size netlist.
