@@ -490,6 +490,12 @@ contain and where each item is checked.
        channels with different block exponents; context switches while the
        egress stalls 90 percent of cycles
      - egress beats, completion records, ``NODES``
+   * - a priori smoke (``prior_smoke``)
+     - two 2-layer jobs of four vectors on 8 antennas with T = 4, QPSK with
+       extrinsic output and 16-QAM with posterior output; small enough to
+       run on the reduced netlist (``make gate-top GATE_SIZE=reduced
+       GATE_CASE=prior_smoke``)
+     - egress beats, completion records, counters
    * - zero a priori (``prior_zero_equals_plain``)
      - the same channels and samples as a plain job, as a priori jobs with
        every a priori LLR zero in both modes, and as a plain job that must
