@@ -120,7 +120,7 @@ layout, and `tools/README.rst` lists the tools behind each step.
 | RTL line and branch coverage over the regression and unit benches | at least 90 % | 97.8 % of lines and 96.1 % of branches before exclusions; 99.6 % and 99.4 % after 84 excluded points, each with its reason; 80 of 80 cover points hit, 11 of them on the a priori mode (skip, widened visit, empty record, start staged in a path's last step, codes 9 to 11, dropped older frame, full FIFO, extrinsic and posterior output) | `make coverage` |
 | proofs of the dispatcher, ledger and reorder buffer (4-entry buffer, 2 engines), with plain and a priori jobs (FIFO head, pop, hand-off of la and a_max, slot-store write) | pass | safety and progress pass bounded at 16 cycles and every cover is reached within 12 (`make formal`, 219 s on a loaded machine, 187 s without the a priori part); safety proved unbounded by k-induction (`make formal-induction`, 437 s) | `make formal`, `make formal-induction` |
 | one-line RTL faults | every row killed, proved or one of two waivers | 32 killed, 10 proved, 2 waived, 2 removed, none open (14 rows on the a priori lines: 10 killed, two of them after checks were added to the a priori unit bench and the engine bench, and 4 proved, one of them on a wrapper that limits the path index to the values its parent drives); the proof method caught 7 of 7 control faults | `make mutants` |
-| CI run time, `.ci/run` on a clean clone with an empty HOME | at most 70 minutes on two cores (`taskset -c 0,1`), about 30 on eight | two cores, with the a priori mode: 2,827 s (elab 2, test 2,145, coverage 132, mutants 548, with formal 580 and lint 263 beside them), on the revision before this row was written. Eight cores, measured before the a priori mode: 1,066 s | `.ci/run` |
+| CI run time, `.ci/run` on a clean clone with an empty HOME | at most 70 minutes on two cores (`taskset -c 0,1`), about 30 on eight | two cores, with the closure of the a priori mode: 3,341 s (elab 1, test 2,408, coverage 139, mutants 793, with formal 766 and lint 327 beside them; 148 passed, 0 failed), on a revision that differs from this one in documents and layout settings only | `.ci/run` |
 | whole block at the ASAP7 slow corner, 3.0 ns, with the a priori mode | no negative slack | 4,735,166 cells (the twelve engines 3,921,240, the a priori unit 10,519); worst setup slack -16 ps by the layout estimate, on registers that drive unit ports against port times set by synthesis (Gram and Cholesky unit `row_o`), after two attempts (see known issues); -557 ps by netlist timing, all ten worst paths inside the Gram and Cholesky unit, which is pessimistic. Before the a priori mode: 3,743,832 cells, +11 ps | `make synth` |
 | unit layouts, WC and BC corners, 3.0 ns, one engine and every other unit at full size, each against the crossing budgets of `syn/crossings.tcl` | every net routed, no DRC, no negative slack, routed netlist equal to RTL | 11 of 12 units pass every check, among them the seven other units whose RTL the a priori mode changed (`kur_prior`, `kur_dispatch` at the second attempt, `kur_soft_output`, `kur_job`, `kur_stream`, `kur_context`, `kur_gram_chol`); the engine (379,348 cells) misses setup at WC by 65.3 ps after two attempts and its equivalence check ended undecided (see known issues), with every net routed and no DRC; worst passing WC setup slack +8.6 ps (`kur_gram_chol`), worst hold slack +8.3 ps (`kur_prior`, BC); the MAC array, solver, DMA and register units are those of release 1.0, whose RTL is unchanged; figures and the revision of each layout in `syn/README.rst` | `make pnr` (`make pnr-<unit>`) |
 | block netlist with two engines, `prior_smoke` (two a priori jobs, extrinsic and posterior output) from random state | egress bit-exact | 34 of 34 checks, egress bit-exact; `ul_smoke` 33 of 33 on the netlist of release 1.0, not run again | `make gate-top GATE_SIZE=reduced GATE_CASE=prior_smoke` |
