@@ -268,10 +268,8 @@ module kur_job
   candidate_t [NumEvents-1:0] candidate;
   logic [NumEvents-1:0] live_open;
   logic [NumEvents-1:0] live_shut;
-  logic [NumEvents-1:0] live;
   logic [VecIdxW+3:0] kept_key;
   logic [NumEvents-1:0] below_key;
-  logic [NumEvents-1:0] below_kept;
   logic [NumEvents-1:0][NumEvents-1:0] beaten;
   logic [NumEvents-1:0] wins_open;
   logic [NumEvents-1:0] wins_shut;
@@ -403,8 +401,6 @@ module kur_job
   assign winner_open = take(candidate, wins_open);
   assign winner_shut = take(candidate, wins_shut);
 
-  assign live = egress_commit_i ? live_shut : live_open;
-  assign below_kept = live & below_key;
   assign winner = egress_commit_i ? winner_shut : winner_open;
 
   // The admitted count never exceeds the kept stop, so the abort is first
@@ -616,11 +612,13 @@ module kur_job
   end
 
 `ifndef SYNTHESIS
-  logic  desc_stall;
-  logic  cpl_stall;
-  logic  settled;
-  logic  stream_code_ok;
-  logic  prior_code_ok;
+  logic desc_stall;
+  logic cpl_stall;
+  logic settled;
+  logic stream_code_ok;
+  logic prior_code_ok;
+  logic [NumEvents-1:0] live;
+  logic [NumEvents-1:0] below_kept;
 
   code_e merged_code;
 
@@ -630,6 +628,10 @@ module kur_job
   assign stream_code_ok = stream_err_i.code inside {CodeStreamTag, CodeStreamShort, CodeStreamLong};
   assign prior_code_ok = prior_err_i.code inside {CodePriorTag, CodePriorShort, CodePriorLong};
   assign merged_code = abort_first ? CodeAborted : code_q;
+
+  // Live events that go before the kept code, for the abort order check
+  assign live = egress_commit_i ? live_shut : live_open;
+  assign below_kept = live & below_key;
 
   default clocking cb @(posedge clk_i);
   endclocking
