@@ -489,22 +489,27 @@ module kur_tb;
     repeat (cycles) @(posedge clk);
   endtask
 
-  // Egress progress as a time reference that no register delay can shift
-  task automatic command_wait_egress(string line);
+  // Beats of the egress or the prior stream since the last reset, as a time
+  // reference that no register delay can shift
+  task automatic command_wait_beats(string line, bit prior);
+    string command = prior ? "wait_prior" : "wait_egress";
+    string unit = prior ? "prior source" : "sink";
+    string counted = prior ? "beats accepted since the last reset" : "beats since the last reset";
     int unsigned beats;
+    int unsigned seen;
+    int parsed;
     longint unsigned limit;
     longint unsigned start;
-    if (word_count(line) != 3 || $sscanf(line, "wait_egress %d %d", beats, limit) != 2)
-      bad_command(line);
+    if (prior) parsed = $sscanf(line, "wait_prior %d %d", beats, limit);
+    else parsed = $sscanf(line, "wait_egress %d %d", beats, limit);
+    if (word_count(line) != 3 || parsed != 2) bad_command(line);
     start = cycle;
-    while (sink.beats_since_reset < beats) begin
+    forever begin
+      seen = prior ? prior_source.beats_since_reset : sink.beats_since_reset;
+      if (seen >= beats) break;
       if (cycle - start >= limit)
-        check_failed("sink", $sformatf(
-                     "wait_egress: %0d of %0d beats since the last reset after %0d cycles",
-                     sink.beats_since_reset,
-                     beats,
-                     limit
-                     ));
+        check_failed(unit, $sformatf(
+                     "%s: %0d of %0d %s after %0d cycles", command, seen, beats, counted, limit));
       @(posedge clk);
     end
     check_passed();
@@ -523,27 +528,7 @@ module kur_tb;
     end
   endtask
 
-  // Prior beats accepted since the last reset, waited for or checked exactly
-  task automatic command_wait_prior(string line);
-    int unsigned beats;
-    longint unsigned limit;
-    longint unsigned start;
-    if (word_count(line) != 3 || $sscanf(line, "wait_prior %d %d", beats, limit) != 2)
-      bad_command(line);
-    start = cycle;
-    while (prior_source.beats_since_reset < beats) begin
-      if (cycle - start >= limit)
-        check_failed("prior source", $sformatf(
-                     "wait_prior: %0d of %0d beats accepted since the last reset after %0d cycles",
-                     prior_source.beats_since_reset,
-                     beats,
-                     limit
-                     ));
-      @(posedge clk);
-    end
-    check_passed();
-  endtask
-
+  // Prior beats accepted since the last reset, checked exactly
   task automatic command_check_prior(string line);
     int unsigned beats;
     if (word_count(line) != 2 || $sscanf(line, "check_prior %d", beats) != 1) bad_command(line);
@@ -893,13 +878,13 @@ module kur_tb;
         "poll": command_poll(lines[i]);
         "wait": command_wait(lines[i]);
         "wait_irq": command_wait_irq(lines[i]);
-        "wait_egress": command_wait_egress(lines[i]);
+        "wait_egress": command_wait_beats(lines[i], 0);
         "egress_hold": command_egress_hold(lines[i]);
         "result_stall": command_result_stall(lines[i]);
         "reset": command_reset(lines[i]);
         "stream_start": source.start();
         "prior_start": command_prior_start(lines[i]);
-        "wait_prior": command_wait_prior(lines[i]);
+        "wait_prior": command_wait_beats(lines[i], 1);
         "check_prior": command_check_prior(lines[i]);
         "drain": command_drain(lines[i]);
         "check_memory": command_check_memory();
