@@ -20,21 +20,15 @@ import numpy as np  # noqa: E402
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import accuracy  # noqa: E402
+from accuracy import DEFAULT_TB, HARD_FRACTION, LLR_FRACTION, LLR_TOLERANCE, NO_CAP  # noqa: E402
 from kurmodel import descriptor as dsc  # noqa: E402
 from kurmodel import floatref, linear, pam, preprocess, search  # noqa: E402
 from kurmodel.datapath import Datapath  # noqa: E402
 from kurmodel.descriptor import BITS_PER_SYMBOL, QAM16, QAM64, QAM256, QPSK, Descriptor  # noqa: E402
 from kurmodel.system import decode_descriptor  # noqa: E402
 
-ROOT = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
-DEFAULT_TB = os.path.join(ROOT, "build", "tb", "obj", "kur_tb")
-
-# Specification's figures
-LLR_TOLERANCE = 2.0
-LLR_FRACTION = 0.99
-HARD_FRACTION = 0.999
+# A priori information of the accuracy points
 PRIOR_INFORMATION = 0.5
-NO_CAP = 65535
 
 # Fixed-point limits of the a priori mode
 WIDENING_MAX = (1 << 24) - 1
