@@ -2,6 +2,7 @@
 # Detection accuracy of the block against floating-point max-log
 
 import argparse
+import math
 import os
 import re
 import resource
@@ -27,10 +28,11 @@ from kurmodel.datapath import Datapath  # noqa: E402
 ROOT = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 DEFAULT_TB = os.path.join(ROOT, "build", "tb", "obj", "kur_tb")
 
-# Requirements' accuracy figures
+# Requirements' accuracy figures, each shown at one-sided 95 percent confidence
 LLR_TOLERANCE = 2.0
 LLR_FRACTION = 0.99
 HARD_FRACTION = 0.999
+CONFIDENCE = 0.95
 NO_CAP = 65535
 
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed", re.MULTILINE)
@@ -40,6 +42,47 @@ RESULTS = []
 def report(name, passed, detail):
     RESULTS.append(passed)
     print(f"{'PASS' if passed else 'FAIL'} {name}: {detail}", flush=True)
+
+
+# Binomial bound on a failure share
+def binomial_cdf(failures, trials, probability):
+    """P(X <= failures) for X ~ Binomial(trials, probability)."""
+    if probability <= 0.0:
+        return 1.0
+    if probability >= 1.0:
+        return 1.0 if failures >= trials else 0.0
+    total = 0.0
+    for count in range(failures + 1):
+        total += math.exp(math.lgamma(trials + 1) - math.lgamma(count + 1) - math.lgamma(trials - count + 1)
+                          + count * math.log(probability) + (trials - count) * math.log1p(-probability))
+    return min(total, 1.0)
+
+
+def failure_bound(failures, trials, confidence=CONFIDENCE):
+    """One-sided upper Clopper-Pearson bound on the failure probability."""
+    if trials <= 0 or failures >= trials:
+        return 1.0
+    low, high = failures / trials, 1.0
+    for _ in range(100):
+        middle = (low + high) / 2
+        if binomial_cdf(failures, trials, middle) > 1.0 - confidence:
+            low = middle
+        else:
+            high = middle
+    return high
+
+
+def trials_needed(fraction, confidence=CONFIDENCE):
+    """Fewest trials without a failure that show the fraction at the confidence."""
+    return math.ceil(math.log(1.0 - confidence) / math.log(fraction))
+
+
+def claim(what, failures, trials, fraction):
+    """Whether failures in trials show the fraction at CONFIDENCE, and a line that says so."""
+    bound = failure_bound(failures, trials)
+    return bound <= 1.0 - fraction, (
+        f"{failures} of {trials} vectors {what}, at most {100 * bound:.4f}% at {100 * CONFIDENCE:g}% confidence "
+        f"(need at most {100 * (1.0 - fraction):g}%, which takes {trials_needed(fraction)} vectors without one)")
 
 
 # Case folder
@@ -556,6 +599,7 @@ def check(folder, log, sim_seconds, self_checks):
     datapath = Datapath()
 
     llr_errors = []
+    llr_vectors_out = 0
     hard_equal = 0
     model_hard_equal = 0
     zero_vectors = 0
@@ -627,6 +671,7 @@ def check(folder, log, sim_seconds, self_checks):
             float_llr = np.clip((minima[:, :, 1] - minima[:, :, 0]) / n0 * scale, -desc.llr_clip, desc.llr_clip)
             float_hard = (minima[:, :, 1] < minima[:, :, 0]).astype(int)
             llr_errors.append(np.abs(rtl - float_llr).ravel())
+            llr_vectors_out += int(np.sum(np.any(np.abs(rtl - float_llr) > LLR_TOLERANCE, axis=1)))
             inside_clip.append((np.abs(float_llr) < desc.llr_clip).ravel())
 
             # Fixed-point exhaustive search on the model's context and z
@@ -693,15 +738,23 @@ def check(folder, log, sim_seconds, self_checks):
            f"{total_nodes} nodes in all, {total_nodes / max(total_vectors, 1):.1f} a vector; every job's node count "
            f"(completion record) is below the cap of {NO_CAP}, so no vector reached it"
            if not capped_jobs else f"jobs {capped_jobs[:10]} used {NO_CAP} nodes or more, a vector may have reached its cap")
-    report("LLRs within 2 LSB of floating-point max-log", within >= LLR_FRACTION,
+    # Vectors are the trials of the bounds: the LLRs of one vector are not independent
+    llr_shown, llr_bound = claim("with an LLR beyond 2 LSB", llr_vectors_out, total_vectors, LLR_FRACTION)
+    report("LLRs within 2 LSB of floating-point max-log", within >= LLR_FRACTION and llr_shown,
            f"{100 * within:.3f}% of {errors.size} LLRs (need {100 * LLR_FRACTION:g}%), largest error "
            f"{errors.max() if errors.size else 0:.2f} LSB, mean {errors.mean() if errors.size else 0:.3f} LSB, "
-           f"{100 * float(np.mean(np.concatenate(inside_clip))) if inside_clip else 0:.1f}% of float LLRs inside the clip")
+           f"{100 * float(np.mean(np.concatenate(inside_clip))) if inside_clip else 0:.1f}% of float LLRs inside "
+           f"the clip; {llr_bound}")
     hypothesis = model_hard_equal / total_vectors if total_vectors else 0.0
-    report("hard decisions equal to floating-point ML", hard >= HARD_FRACTION and hypothesis >= HARD_FRACTION,
+    hard_differing = total_vectors - min(hard_equal, model_hard_equal)
+    hard_shown, hard_bound = claim("with a hard decision unlike float ML", hard_differing, total_vectors,
+                                   HARD_FRACTION)
+    report("hard decisions equal to floating-point ML",
+           hard >= HARD_FRACTION and hypothesis >= HARD_FRACTION and hard_shown,
            f"hypothesis on every bit {model_hard_equal} of {total_vectors} vectors ({100 * hypothesis:.3f}%, need "
            f"{100 * HARD_FRACTION:g}%); egress signs on every bit with a non-zero LLR {hard_equal} "
-           f"({100 * hard:.3f}%); {zero_vectors} vectors carry a zero LLR, whose sign the egress does not give")
+           f"({100 * hard:.3f}%); {zero_vectors} vectors carry a zero LLR, whose sign the egress does not give; "
+           f"{hard_bound}")
     report("hard decisions equal to fixed-point exhaustive ML", not invariant_hard and total_vectors > 0,
            f"{total_vectors - len(invariant_hard)} of {total_vectors} vectors"
            + (f"; differing: {invariant_hard[:10]}" if invariant_hard else ""))

@@ -20,7 +20,7 @@ import numpy as np  # noqa: E402
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import accuracy  # noqa: E402
-from accuracy import DEFAULT_TB, HARD_FRACTION, LLR_FRACTION, LLR_TOLERANCE, NO_CAP  # noqa: E402
+from accuracy import DEFAULT_TB, HARD_FRACTION, LLR_FRACTION, LLR_TOLERANCE, NO_CAP, claim  # noqa: E402
 from kurmodel import descriptor as dsc  # noqa: E402
 from kurmodel import floatref, linear, pam, preprocess, search  # noqa: E402
 from kurmodel.datapath import Datapath  # noqa: E402
@@ -844,6 +844,7 @@ def check_case(folder, log, sim_seconds, self_checks):
     structure = []
     problems = []
     errors = []
+    vectors_out = 0
     inside = []
     total = 0
     hard_fixed = 0
@@ -924,6 +925,7 @@ def check_case(folder, log, sim_seconds, self_checks):
             float_llr = posterior if desc.posterior else extrinsic
             float_hard = index_bits(indices, mods)
             errors.append(np.abs(rtl - float_llr).ravel())
+            vectors_out += int(np.sum(np.any(np.abs(rtl - float_llr) > LLR_TOLERANCE, axis=1)))
             inside.append((np.abs(float_llr) < desc.llr_clip).ravel())
 
             # Fixed-point exhaustive MAP on the model's context and z
@@ -985,20 +987,24 @@ def check_case(folder, log, sim_seconds, self_checks):
     detail = (f"{100 * within:.3f}% of {errors.size} {mode} LLRs within 2 LSB of floating-point max-log MAP, "
               f"largest error {errors.max() if errors.size else 0:.2f} LSB, mean "
               f"{errors.mean() if errors.size else 0:.3f} LSB, {100 * inside_share:.1f}% of float LLRs inside the clip")
+    # Vectors are the trials of the bounds: the LLRs of one vector are not independent
     if mode == "extrinsic":
-        report("extrinsic LLRs within 2 LSB of float", within >= LLR_FRACTION,
-               detail + f" (need {100 * LLR_FRACTION:g}%)")
+        shown, bound = claim("with an LLR beyond 2 LSB", vectors_out, total, LLR_FRACTION)
+        report("extrinsic LLRs within 2 LSB of float", within >= LLR_FRACTION and shown,
+               detail + f" (need {100 * LLR_FRACTION:g}%); {bound}")
     else:
         print(f"figure: {detail} (no target for posterior LLRs)")
     fixed_share = hard_fixed / total if total else 0.0
     if mode == "posterior":
         egress_share = hard_egress / total if total else 0.0
+        shown, bound = claim("with a hard decision unlike float MAP", total - min(hard_fixed, hard_egress), total,
+                             HARD_FRACTION)
         report("posterior hard decisions equal to float MAP",
-               fixed_share >= HARD_FRACTION and egress_share >= HARD_FRACTION,
+               fixed_share >= HARD_FRACTION and egress_share >= HARD_FRACTION and shown,
                f"fixed-point exhaustive MAP hypothesis on every bit {hard_fixed} of {total} vectors "
                f"({100 * fixed_share:.3f}%, need {100 * HARD_FRACTION:g}%); egress signs on every bit with a "
                f"non-zero LLR {hard_egress} ({100 * egress_share:.3f}%); {zero_vectors} vectors carry a zero LLR, "
-               "whose sign the egress does not give")
+               f"whose sign the egress does not give; {bound}")
     else:
         print(f"figure: fixed-point exhaustive MAP hypothesis equal to float MAP on every bit of {hard_fixed} of "
               f"{total} vectors ({100 * fixed_share:.3f}%); extrinsic output does not show the hypothesis")
