@@ -18,7 +18,7 @@ TOP := kur_top
 TOP_LIST := rtl/kur_top.f
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP)
 
-.PHONY: all lint elab tb cases test coverage formal formal-induction mutants model-selftest synth \
+.PHONY: all lint elab tb cases test accuracy-full coverage formal formal-induction mutants model-selftest synth \
 	clean synth-reduced gate-top gate-reset
 
 all: lint elab test
@@ -84,6 +84,17 @@ test:
 	$(PYTHON) dv/run_tests.py --list dv/tests/regression.list \
 		--known dv/tests/known_failures.list --build $(BUILD)/tests --jobs $(JOBS) \
 		--prepare "$(MAKE) --no-print-directory -j 2 tb cases" --needs build/tb/obj/ --needs build/cases/ \
+		--testbench $(TB_BIN) --stamp $(TB_STAMP) --coverage-script dv/model/accuracy.py \
+		--coverage-script dv/model/prior_accuracy.py
+
+# Accuracy points at their full 10,000 vectors, of which the regression's
+# cases hold only the first jobs
+ACCURACY_DEFINITIONS := $(wildcard dv/tests/cases/accuracy_*.yaml dv/tests/cases/prior_accuracy_*.yaml)
+accuracy-full: $(TB_STAMP)
+	@echo "accuracy: generating the full cases in $(BUILD)/cases_full"
+	$(PYTHON) dv/model/gen_case.py --full --jobs $(JOBS) --out $(BUILD)/cases_full $(ACCURACY_DEFINITIONS)
+	$(PYTHON) dv/run_tests.py --list dv/tests/accuracy_full.list \
+		--known dv/tests/known_failures.list --build $(BUILD)/accuracy_full --jobs $(JOBS) \
 		--testbench $(TB_BIN) --stamp $(TB_STAMP) --coverage-script dv/model/accuracy.py \
 		--coverage-script dv/model/prior_accuracy.py
 

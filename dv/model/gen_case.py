@@ -71,6 +71,8 @@ def expand_jobs(builder, definition):
         spec.update(entry)
         for _ in range(spec.pop("repeat", 1)):
             jobs.append(dict(spec))
+    if definition.get("job_limit") is not None:
+        jobs = jobs[: definition["job_limit"]]
     return jobs
 
 
@@ -1165,9 +1167,13 @@ def summarize_traces(builder, definition=None):
     )
 
 
-def generate(path, out_root):
+def generate(path, out_root, full=False):
     definition = load_definition(path)
     name = definition["name"]
+
+    # Keep the first regression_jobs jobs unless the full case is asked for
+    if "regression_jobs" in definition and not full:
+        definition["job_limit"] = int(definition["regression_jobs"])
     builder = CaseBuilder(name, definition.get("seed", 1), definition.get("notes", ""))
     apply_config(builder, definition)
     recipe = RECIPES[definition.get("recipe", "jobs")]
@@ -1186,9 +1192,9 @@ def generate(path, out_root):
 
 
 def generate_or_error(task):
-    path, out = task
+    path, out, full = task
     try:
-        generate(path, out)
+        generate(path, out, full)
     except (CaseError, ValueError, KeyError) as error:
         return f"{path}: {error}"
     return None
@@ -1200,6 +1206,8 @@ def main():
     parser.add_argument("--out", default=DEFAULT_OUT)
     parser.add_argument("--skip-long", action="store_true", help="leave out definitions marked long")
     parser.add_argument("--jobs", type=int, default=1, help="definitions written side by side")
+    parser.add_argument("--full", action="store_true",
+                        help="write every job of a definition that gives regression_jobs, not only the first ones")
     args = parser.parse_args()
     paths = args.definitions or sorted(
         os.path.join(DEFAULT_CASES, f) for f in os.listdir(DEFAULT_CASES) if f.endswith((".yaml", ".yml"))
@@ -1213,7 +1221,7 @@ def main():
             skipped += 1
             continue
         chosen.append(path)
-    tasks = [(path, args.out) for path in chosen]
+    tasks = [(path, args.out, args.full) for path in chosen]
     if args.jobs > 1:
         with multiprocessing.Pool(args.jobs) as pool:
             errors = list(pool.imap_unordered(generate_or_error, tasks, chunksize=1))
