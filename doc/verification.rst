@@ -459,8 +459,8 @@ contain and where each item is checked.
        budget 24 (limit 2.2); downlink at 8 layers (limit 4.4)
      - ``rate_check``
    * - detection accuracy
-     - T = 16 with no cap, 10,000 vectors at each of five points (see
-       `Accuracy runs`_)
+     - T = 16 with no cap, 10,000 vectors at each of five points, of which
+       the regression runs 3,000 to 8,000 (see `Accuracy runs`_)
      - ``dv/model/accuracy.py``
    * - waiting start (``unit_tse``)
      - four-layer vectors that all end at caps of 4 or 5, with the engine's
@@ -578,7 +578,8 @@ contain and where each item is checked.
      - ``rate_check``, slot hold
    * - a priori accuracy (``prior_accuracy_*``)
      - T = 16 with no cap, 10,000 vectors at each of four points in each
-       output mode (see `A priori accuracy runs`_)
+       output mode, of which the regression runs 375 to 4,000 (see
+       `A priori accuracy runs`_)
      - ``dv/model/prior_accuracy.py``
 
 Every a priori case drives the a priori port with random idle cycles
@@ -896,26 +897,32 @@ beat, completion record and counter with the model while it runs.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 44 28
+   :widths: 26 34 20 20
 
    * - Case
      - Layers and SNR
      - Jobs
+     - In the regression
    * - ``accuracy_16qam_3db``
      - 4 layers of 16-QAM, 3 dB
      - 50 of 200 vectors
+     - 15 jobs, 3,000 vectors
    * - ``accuracy_16qam_8db``
      - 4 layers of 16-QAM, 8 dB
      - 10 of 1,000 vectors
+     - 3 jobs, 3,000 vectors
    * - ``accuracy_64qam_8db``
      - 3 layers of 64-QAM, 8 dB
      - 40 of 250 vectors
+     - 12 jobs, 3,000 vectors
    * - ``accuracy_64qam_14db``
      - 3 layers of 64-QAM, 14 dB
      - 5 of 2,000 vectors
+     - 3 jobs, 6,000 vectors
    * - ``accuracy_mixed_20db``
      - QPSK, 256-QAM, QPSK and 256-QAM, 20 dB
      - 5 of 2,000 vectors
+     - 4 jobs, 8,000 vectors
 
 Every case has 10,000 vectors on 8 antennas, a new random complex Gaussian
 channel every 8 vectors, N0 = 400, rho = N0 as in uplink operation, an LLR
@@ -959,9 +966,55 @@ after ``make tb cases``:
 
    python3 dv/model/accuracy.py build/cases/accuracy_64qam_8db
 
-``make test`` runs all five as ``top_accuracy_*``. Add ``--no-sim`` to check
-the egress log of an earlier run again, which counts the simulation as not
-run.
+``make test`` runs all five as ``top_accuracy_*`` on their first jobs (see
+`Vector counts`_), and ``make accuracy-full`` runs them on all 10,000
+vectors. Add ``--no-sim`` to check the egress log of an earlier run again,
+which counts the simulation as not run.
+
+Vector counts
+~~~~~~~~~~~~~
+
+A case definition gives all 10,000 vectors, and its ``regression_jobs`` key
+cuts the case that ``make cases`` writes to its first jobs, so that
+``make test`` and CI run only those. ``make accuracy-full`` writes the whole
+cases into ``build/cases_full`` with ``gen_case.py --full`` and runs the
+thirteen accuracy entries of ``dv/tests/accuracy_full.list`` on them, under
+the names they have in the regression and with their logs in
+``build/accuracy_full``. The first jobs of a whole case equal those of the
+cut case in stimulus and expected egress, so the regression measures each
+figure on a prefix of the full run.
+
+Both scripts check each figure twice: the share itself and a
+one-sided upper Clopper-Pearson bound at 95 percent confidence on the share
+of vectors that miss it. The trials of the bound are vectors. A vector
+misses the LLR figure when any of its LLRs lies more than 2 LSB from
+floating-point max-log, and the hard-decision figure when its egress signs
+or its fixed-point hypothesis differ from floating-point ML (MAP in the a
+priori mode). The share of LLRs that miss is at most the share of vectors
+that do, so a bound of 1 percent on vectors shows the LLR figure. With no
+vector that misses, the LLR figure needs 299 vectors and the hard-decision
+figure (0.1 percent) needs 2,995. With one or two differing vectors the
+hard-decision figure needs 4,745 or 6,296.
+
+Each case of the regression holds the fewest whole jobs at which the bound
+shows every figure that the case checks, counting the differing vectors that
+the full case has among those jobs. At 64-QAM and 14 dB the one vector that
+differs from floating-point ML is vector 3,496 (job 1, vector 1,496), so the
+case needs three jobs of 2,000. At mixed QPSK and 256-QAM both differing
+vectors lie in the first job (vectors 425 and 550), so the case needs four.
+The a priori cases are listed in `A priori accuracy runs`_.
+
+``make accuracy-full JOBS=2`` on the revision that cut the cases passed all
+thirteen runs and gave every figure of the two results tables below
+(`Accuracy results`_ and `A priori accuracy runs`_) again. It took 1,080 s
+and 2,073 s of processor time on the busy machine, against 507 s of
+processor time for the thirteen cut runs in ``make test``.
+
+Note that the vectors of a channel share its matrix, so they are not fully
+independent trials, and the bound does not allow for that. Note also that a
+change that moves a differing vector into a cut case, or adds one, fails the
+regression until ``regression_jobs`` of that case grows, even where the
+whole case would still meet the figure.
 
 Differences from floating-point ML
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -984,9 +1037,10 @@ exponent instead.
 Accuracy results
 ~~~~~~~~~~~~~~~~
 
-Measured with the ``top_accuracy_*`` tests of ``make test``, run on their
-own through ``python3 dv/run_tests.py`` with ``--jobs 3`` after ``make tb
-cases``. Every run passed
+Measured on the whole cases with the ``top_accuracy_*`` tests, which
+``make test`` then ran on all 10,000 vectors and ``make accuracy-full`` runs
+now, on their own through ``python3 dv/run_tests.py`` with ``--jobs 3``
+after ``make tb cases``. Every run passed
 its testbench checks, so the egress was bit-exact with the model, and every
 job's node count stayed below 65535 (the largest was 37,669 at 16-QAM and
 3 dB).
@@ -1118,23 +1172,39 @@ carry the same channels, samples and a priori LLRs.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 34 26
+   :widths: 30 22 16 16 16
 
    * - Cases (``_extrinsic`` and ``_posterior``)
      - Layers and SNR
      - Jobs
+     - Extrinsic in the regression
+     - Posterior in the regression
    * - ``prior_accuracy_16qam_3db_*``
      - 4 layers of 16-QAM, 3 dB
      - 80 of 125 vectors
+     - 3 jobs, 375 vectors
+     - 24 jobs, 3,000 vectors
    * - ``prior_accuracy_16qam_8db_*``
      - 4 layers of 16-QAM, 8 dB
      - 10 of 1,000 vectors
+     - 1 job, 1,000 vectors
+     - 3 jobs, 3,000 vectors
    * - ``prior_accuracy_64qam_8db_*``
      - 3 layers of 64-QAM, 8 dB
      - 40 of 250 vectors
+     - 2 jobs, 500 vectors
+     - 12 jobs, 3,000 vectors
    * - ``prior_accuracy_64qam_14db_*``
      - 3 layers of 64-QAM, 14 dB
      - 5 of 2,000 vectors
+     - 1 job, 2,000 vectors
+     - 2 jobs, 4,000 vectors
+
+The regression's cases are cut as in `Vector counts`_. An extrinsic case
+checks only the LLR figure, which 299 vectors show, and a posterior case the
+hard-decision figure, which 2,995 show. The one vector of the full cases
+that differs from floating-point MAP (vector 8,239 at 64-QAM and 8 dB) lies
+outside the cut.
 
 The channels, N0, rho, LLR scale, clip and budget are those of `Accuracy
 runs`_. The a priori LLR of each bit is drawn from the bit sent,
@@ -1177,8 +1247,9 @@ the first three vectors. Run a case after ``make tb cases``:
 four points in both modes against the same references, as
 ``make model-selftest`` does.
 
-Measured with the ``top_prior_accuracy_*`` entries of ``make test``, run
-through ``dv/run_tests.py --jobs 2`` after ``make tb cases``. Every run
+Measured on the whole cases with the ``top_prior_accuracy_*`` entries, which
+``make test`` then ran on all 10,000 vectors and ``make accuracy-full`` runs
+now, through ``dv/run_tests.py --jobs 2`` after ``make tb cases``. Every run
 passed its testbench checks, so the egress was bit-exact with the model, and
 every job's node count stayed below 65535 (the largest was 37,068). The
 egress equals the fixed-point exhaustive MAP on all 80,000 vectors, and no
@@ -1264,9 +1335,14 @@ line fails it. An entry named in ``dv/tests/known_failures.list`` that fails
 is reported with its reason and does not fail the run, and one that passes
 is reported so that it can be taken off the list.
 
-Entries start in list order, so the long entries that do not need the
-testbench stand at the top of the list, and new entries go at its end.
-Entries that do not name ``build/tb/obj/`` or ``build/cases/`` start at once,
+Entries start in list order. The long entries that do not need the
+testbench stand at the top of the list, then the long top-level runs (rate,
+accuracy and the case with the result path stalled), and new entries go at
+the end. The four engine bench entries build the same bench, and so do the
+two Gram and Cholesky entries, so they stand apart in the list. The later
+builds then find the first one's objects in the compiler cache, unless the
+first build is still running. Entries that do not name ``build/tb/obj/`` or
+``build/cases/`` start at once,
 while ``make tb cases`` builds the testbench and writes the case folders
 beside them. The others wait for that build and fail if it fails. Note that
 the build's own jobs come on top of ``JOBS``.
@@ -1306,27 +1382,76 @@ entries on their own, add ``--only TEXT`` to the command that ``make test``
 prints. Such a run replaces the coverage data, and ``make coverage`` refuses
 them until a full ``make test`` has run.
 
-A run of every entry through ``dv/run_tests.py --jobs 2``, after ``make tb
-cases``, took 1,647 s and 3,593 s of processor time. The 37 a priori entries
-of that run (``top_prior_*``, 33 runs) took 1,365 s of it, 1,195 s in the
-eight accuracy runs. ``top_prior_abort_ties`` and the two four-state runs of
-a priori cases came later and take about 15 s more. Writing their cases
-adds about 155 s of processor time to ``make cases``, mostly in the accuracy
-and rate cases.
+``make test JOBS=2``, from an empty build folder and compiler cache on a
+machine that other jobs kept busy (load average 14 to 27), took 1,161 s and
+2,994 s of processor time. Of that, 566 s went into building the testbench
+and writing the cases, 543 s into ``model_selftest_full``, 507 s into the
+thirteen accuracy runs (264 s of it in the eight a priori ones) and 1,378 s
+into the other 129 runs. Before the accuracy cases were cut to their first
+jobs, a run through ``dv/run_tests.py --jobs 2`` after ``make tb cases``
+took 3,593 s of processor time, 1,195 s of it in the eight a priori accuracy
+runs. The generator writes the cut accuracy cases in 50 s on one process,
+against 199 s for the whole ones.
 
-CI runs ``.ci/run``. It starts ``make formal`` and ``make lint`` at a
-lower priority beside the other steps, because each uses one core at a time,
-and then runs ``make elab``, ``make test``, ``make coverage`` and
-``make mutants`` one after another. Each of these sizes its parallelism from
-``nproc``. The regression and the mutants start as many runs as there are
-cores and build each unit bench on one core. Only while the top-level
-testbench and the cases are being prepared, and while the two low-priority
-steps run, are more processes started than there are cores. ``make coverage`` takes the top-level data of the regression that has
-just run (see `Coverage`_), and ``make mutants`` finds the unit benches'
-objects of that regression in the compiler cache (see `Mutants`_). A step run
-beside another writes its log to ``build/ci/``, and the script prints the log
-and the step's time when the step ends. Every step runs even when an earlier
-one fails, and any failure fails the run.
+CI runs ``.ci/run``. It starts ``make formal`` at a lower priority and
+then runs ``make elab`` and ``make test``. The proof runs one solver at a
+time and can be the longest single process, so it starts first and takes
+the processor time that the regression leaves. The mutants start after the
+regression, because ``make mutants`` finds the unit benches' objects of that
+regression in the compiler cache (see `Mutants`_). Their tests wait on
+builds and proofs at times, so ``make coverage``, with its unit bench
+builds, and ``make lint`` run beside them at a lower priority. Each step
+sizes its parallelism from ``nproc``. The regression and the mutants start
+as many runs as there are cores and build each unit bench on one core, so
+more processes than cores run only while the testbench and the cases are
+prepared and while a step runs beside another. A step run beside another
+writes its log to ``build/ci/``, and the script prints the log when the
+step ends. Every step reports its wall-clock time and its processor time
+(user and system, of the processes it waited for), every step runs even
+when an earlier one fails, and any failure fails the run.
+
+The steps were last run one at a time (the lint beside the proof) with
+``JOBS=2`` in one build folder, starting with the regression in an empty
+one, on the 8-core machine while other jobs kept it busy (load average 14 to
+27, not pinned to cores). ``.ci/run`` itself was not run on this revision.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Step
+     - Wall time (s)
+     - Processor time (s)
+   * - ``make elab``
+     - 4
+     - 2
+   * - ``make test``
+     - 1,161
+     - 2,994
+   * - ``make coverage`` (unit benches built from scratch)
+     - 140
+     - 241
+   * - ``make mutants`` (cache filled by the regression)
+     - 973
+     - 1,506
+   * - ``make lint``
+     - 134
+     - 64
+   * - ``make formal``
+     - 362
+     - 283
+   * - all steps
+     -
+     - 5,090
+
+Two cores give at most two processor seconds a second, so the run needs at
+least 2,545 s (42.4 minutes) on two cores. The regression with the proof
+beside it takes at least 1,640 s, and the mutants with the coverage and the
+lint beside them at least 905 s. If the mutants' part takes their own wall
+time on the busy machine (973 s) instead, the run takes 2,615 s (43.6
+minutes). These estimates hold only when the two cores serve CI alone and
+the processor times match those above. Before the accuracy cases were cut,
+a two-core run of ``.ci/run`` took 3,341 s, with ``make test`` at 2,408 s.
 
 Coverage
 --------
@@ -1363,7 +1488,8 @@ below.
 ``build/tests/coverage/manifest.json`` it stops at once with a message that
 ``make test`` must run first. The unit benches build on one job each, and
 each run starts once no build is waiting, the longest first. In CI
-``make coverage`` runs right after ``make test``.
+``make coverage`` runs beside ``make mutants`` once the regression has
+ended.
 
 The run passes when all of these hold, and it ends with
 ``N passed, N failed`` over them:
@@ -1587,7 +1713,15 @@ entries, and random initial state is a run option.
 Results
 ~~~~~~~
 
-The figures come from ``make coverage JOBS=3`` after ``make test JOBS=3``
+With the regression's accuracy cases cut to their first jobs,
+``make coverage JOBS=2`` after ``make test JOBS=2`` passed 205 checks on
+the data of 116 top-level runs and the 11 unit benches. It gave 99.6 percent
+of lines and 99.4 percent of branches after exclusions, 97.8 and 96.1
+percent before, and 80 of 80 cover points, the figures of the README, and
+took 140 s and 241 s of processor time with the unit benches built from
+scratch.
+
+The figures below come from ``make coverage JOBS=3`` after ``make test JOBS=3``
 on 8 shared cores (204 checks, all passing). They take the data of 110
 top-level runs of the regression, the eight a priori accuracy runs
 included, and of the 11 unit benches. The step took 74 s with the unit

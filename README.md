@@ -68,7 +68,10 @@ elaboration and refuses latches, loops, undriven and multiply driven nets,
 and `make test` builds the top-level testbench, generates every case from
 the reference model and runs the regression of `dv/tests/regression.list`
 (unit benches, top-level cases, the error-tie, accuracy and rate runs, and
-random and unknown initial state in both simulators). Tests listed in
+random and unknown initial state in both simulators). The accuracy cases of
+the regression hold only their first jobs, the fewest that show each
+accuracy figure at one-sided 95 percent confidence (375 to 8,000 vectors a
+case, see Vector counts in `doc/verification.rst`). Tests listed in
 `dv/tests/known_failures.list` run and are reported but do not fail the
 build.
 
@@ -78,18 +81,20 @@ reorder buffer), `make coverage` (line, branch and cover point coverage of
 the regression's runs and the unit benches, at least 90 percent) and
 `make mutants` (every row of `dv/mutants/mutants.tsv`). The top-level
 testbench is built once, with coverage, and serves both the regression and
-the coverage. The proofs and the lint run at a lower priority beside the
-other steps, which run one after another with as many jobs as `nproc`
-gives. CI prints each step's log and run time, runs every step even after a
-failure, and fails if any step failed.
+the coverage. The proofs run at a lower priority beside the regression, and
+the coverage and the lint beside the mutants, each step with as many jobs
+as `nproc` gives. CI prints each step's log, run time and processor time,
+runs every step even after a failure, and fails if any step failed.
 
-These run outside CI: `make formal-induction` (the unbounded proof),
-`make model-selftest` (the model against its floating-point references),
-`make synth` (the whole block at the ASAP7 slow corner), `make synth-units`
-and `make pnr` (units synthesized and laid out one by one), and
-`make synth-reduced`, `make gate-top` and `make gate-reset` (gate-level
-simulation of the block netlist). `syn/README.rst` describes synthesis and
-layout, and `tools/README.rst` lists the tools behind each step.
+These run outside CI: `make accuracy-full` (the thirteen accuracy runs on
+all 10,000 vectors of each case), `make formal-induction` (the unbounded
+proof), `make model-selftest` (the model against its floating-point
+references), `make synth` (the whole block at the ASAP7 slow corner),
+`make synth-units` and `make pnr` (units synthesized and laid out one by
+one), and `make synth-reduced`, `make gate-top` and `make gate-reset`
+(gate-level simulation of the block netlist). `syn/README.rst` describes
+synthesis and layout, and `tools/README.rst` lists the tools behind each
+step.
 
 ## Measured results
 
@@ -99,12 +104,13 @@ layout, and `tools/README.rst` lists the tools behind each step.
 | uplink, 4 layers 64-QAM, budget 24, same conditions | at most 2.2 | 2.158, 70.9 % at their cap, bit-exact | `make test` (`top_rate_ul_4x64`) |
 | downlink, 8 layers, 32 antennas, 16,384 vectors | at most 4.4 | 4.025, bit-exact | `make test` (`top_rate_dl_8`) |
 | longest reorder slot hold in the uplink rate runs | at most 0.8 x 128 vector periods (450.56 and 225.28 cycles) | 435 at 8 layers (vector 11,348); 227 at 4 layers (vector 6,250, above, see known issues) | `make test` (`top_slot_hold_ul_8x64`, `top_slot_hold_ul_4x64`) |
-| LLR accuracy, T = 16 no cap, 4 layers 16-QAM at 3 dB, 8 antennas, rho = N0, LLR scale 8 a nat, clip 127, 10,000 vectors | at least 99 % of LLRs within 2 LSB of floating-point max-log; hard decisions equal to floating-point ML on at least 99.9 % of vectors | 100.000 % within 2 LSB; 99.99 % of hard decisions; 163.6 nodes a vector | `make test` (`top_accuracy_16qam_3db`) |
-| same, 4 layers 16-QAM at 8 dB | same | 100.000 %; 100 %; 18.0 nodes | `make test` (`top_accuracy_16qam_8db`) |
-| same, 3 layers 64-QAM at 8 dB | same | 100.000 %; 99.98 %; 86.1 nodes | `make test` (`top_accuracy_64qam_8db`) |
-| same, 3 layers 64-QAM at 14 dB | same | 100.000 %; 99.99 %; 10.1 nodes | `make test` (`top_accuracy_64qam_14db`) |
-| same, QPSK, 256-QAM, QPSK and 256-QAM layers at 20 dB | same | 100.000 % (largest error 1.58 LSB); 99.98 %; 5.1 nodes | `make test` (`top_accuracy_mixed_20db`) |
-| egress hard decisions and LLRs against fixed-point exhaustive ML and clipped max-log, same five runs | equal on every vector | equal on all 50,000 vectors | `make test` (`top_accuracy_*`) |
+| LLR accuracy, T = 16 no cap, 4 layers 16-QAM at 3 dB, 8 antennas, rho = N0, LLR scale 8 a nat, clip 127, 10,000 vectors | at least 99 % of LLRs within 2 LSB of floating-point max-log; hard decisions equal to floating-point ML on at least 99.9 % of vectors | 100.000 % within 2 LSB; 99.99 % of hard decisions; 163.6 nodes a vector | `make accuracy-full` (`top_accuracy_16qam_3db`) |
+| same, 4 layers 16-QAM at 8 dB | same | 100.000 %; 100 %; 18.0 nodes | `make accuracy-full` (`top_accuracy_16qam_8db`) |
+| same, 3 layers 64-QAM at 8 dB | same | 100.000 %; 99.98 %; 86.1 nodes | `make accuracy-full` (`top_accuracy_64qam_8db`) |
+| same, 3 layers 64-QAM at 14 dB | same | 100.000 %; 99.99 %; 10.1 nodes | `make accuracy-full` (`top_accuracy_64qam_14db`) |
+| same, QPSK, 256-QAM, QPSK and 256-QAM layers at 20 dB | same | 100.000 % (largest error 1.58 LSB); 99.98 %; 5.1 nodes | `make accuracy-full` (`top_accuracy_mixed_20db`) |
+| egress hard decisions and LLRs against fixed-point exhaustive ML and clipped max-log, same five runs | equal on every vector | equal on all 50,000 vectors | `make accuracy-full` (`top_accuracy_*`) |
+| same five points in the regression, the first jobs of each case: 3,000 vectors at 16-QAM 3 and 8 dB and 64-QAM 8 dB, 6,000 at 64-QAM 14 dB, 8,000 mixed | at least 99 % of LLRs within 2 LSB and hard decisions equal to floating-point ML on at least 99.9 % of vectors, each shown at one-sided 95 % confidence by a bound on the share of vectors that miss it; egress equal to fixed-point exhaustive ML on every vector | 100.000 % within 2 LSB and no vector with an LLR beyond 2 LSB at every point (bounds 0.037 to 0.100 %); hard decisions unlike floating-point ML on 0, 0, 0, 1 and 2 vectors (bounds 0.100, 0.100, 0.100, 0.079 and 0.079 %); egress equal on all 23,000 vectors | `make test` (`top_accuracy_*`) |
 | stress runs: both directions with every fault kind at random positions, resets in traffic, egress held for thousands of cycles, descriptor fields at their extremes, channel groups of 127 to 129, credit limits 0 to 65535, completion ring full, descriptor ring wrapping past sequence 255 | bit-exact with the model, no watchdog expiry | 8 of 8 cases pass | `make test` (`top_stress_*`) |
 | regularized uplink metric against floating point, rho = N0, mixed QPSK and 256-QAM | below 1 LLR LSB | 0.311 LSB (seed 1); 0.390 LSB over rho from 0.01 to 100 N0, two noise levels and three modulation mixes | `make model-selftest` |
 | Gram and Cholesky, 8 layers 32 antennas (4 layers) | at most 384 (192) cycles a channel | 324 (177) | `make test` (`unit_gram_chol_tolerance`) |
@@ -113,14 +119,15 @@ layout, and `tools/README.rst` lists the tools behind each step.
 | engine against fixed-point exhaustive ML and clipped max-log with no cap | equal | equal | `make test` (`unit_tse_big`) |
 | a priori, uplink 8 layers 64-QAM, 32 antennas, budget 48, channel every 96 vectors, 16,384 vectors, a priori stream always valid, a priori information 0.5 | at most 4.4 cycles a vector | extrinsic 4.129, 100.0 % of vectors at their cap, longest slot hold 326 cycles (bound 450.56); posterior 4.132, 97.7 % at their cap, hold 400; bit-exact | `make test` (`top_prior_rate_ul_8x64_*`, `top_prior_slot_hold_ul_8x64_*`) |
 | a priori, uplink 4 layers 64-QAM, budget 24, same conditions | at most 2.2 | extrinsic 2.112, 100.0 % at their cap, hold 176 (bound 225.28); posterior 2.117, 97.9 % at their cap, hold 193; bit-exact | `make test` (`top_prior_rate_ul_4x64_*`, `top_prior_slot_hold_ul_4x64_*`) |
-| a priori accuracy, T = 16 no cap, a priori LLRs at an a priori information of 0.5, 8 antennas, 10,000 vectors a point and mode: 4 layers 16-QAM at 3 and 8 dB, 3 layers 64-QAM at 8 and 14 dB | at least 99 % of extrinsic LLRs within 2 LSB of floating-point max-log; posterior hard decisions equal to floating-point max-log MAP on at least 99.9 % of vectors | extrinsic: 100.000 % within 2 LSB at all four points (largest error 0.51, 0.52, 0.53 and 0.60 LSB); posterior hard decisions: 100 %, 100 %, 99.99 % and 100 % | `make test` (`top_prior_accuracy_*`) |
-| same eight runs, block egress against the fixed-point exhaustive MAP result | equal on every vector | equal on all 80,000 vectors | `make test` (`top_prior_accuracy_*`) |
+| a priori accuracy, T = 16 no cap, a priori LLRs at an a priori information of 0.5, 8 antennas, 10,000 vectors a point and mode: 4 layers 16-QAM at 3 and 8 dB, 3 layers 64-QAM at 8 and 14 dB | at least 99 % of extrinsic LLRs within 2 LSB of floating-point max-log; posterior hard decisions equal to floating-point max-log MAP on at least 99.9 % of vectors | extrinsic: 100.000 % within 2 LSB at all four points (largest error 0.51, 0.52, 0.53 and 0.60 LSB); posterior hard decisions: 100 %, 100 %, 99.99 % and 100 % | `make accuracy-full` (`top_prior_accuracy_*`) |
+| same eight runs, block egress against the fixed-point exhaustive MAP result | equal on every vector | equal on all 80,000 vectors | `make accuracy-full` (`top_prior_accuracy_*`) |
+| a priori accuracy in the regression, the first jobs of each case: extrinsic 375, 1,000, 500 and 2,000 vectors, posterior 3,000, 3,000, 3,000 and 4,000 (16-QAM 3 and 8 dB, 64-QAM 8 and 14 dB) | at least 99 % of extrinsic LLRs within 2 LSB and posterior hard decisions equal to floating-point max-log MAP on at least 99.9 % of vectors, each shown at one-sided 95 % confidence by a bound on the share of vectors that miss it; egress equal to the fixed-point exhaustive MAP on every vector | extrinsic: 100.000 % within 2 LSB, no vector with an LLR beyond 2 LSB (bounds 0.80, 0.30, 0.60 and 0.15 %); posterior: no vector unlike floating-point MAP (bounds 0.100, 0.100, 0.100 and 0.075 %); egress equal on all 16,875 vectors | `make test` (`top_prior_accuracy_*`) |
 | engine with a priori LLRs against fixed-point exhaustive MAP (no cap) and its own reference, both output modes, weights up to their largest value | equal, no metric past its width | 1,560 records bit-exact (1,512 with a priori LLRs, 72 aborted), 288 exhaustive and invariant checks, no bound assertion fired | `make test` (`unit_tse_prior`, `unit_tse_prior_big`) |
 | starts that wait in the engine's hand-off register behind a refused result record, with every vector bit-exact | a directed case that makes it happen many times | 75 in the engine bench's two wait cases (against 1 in 354 starts before); 60 a run at the top level with the testbench stalling the result path (the case fails below 40) | `make test` (`unit_tse`, `top_corner_result_fifo_full`) |
 | RTL line and branch coverage over the regression and unit benches | at least 90 % | 97.8 % of lines and 96.1 % of branches before exclusions; 99.6 % and 99.4 % after 84 excluded points, each with its reason; 80 of 80 cover points hit, 11 of them on the a priori mode (skip, widened visit, empty record, start staged in a path's last step, codes 9 to 11, dropped older frame, full FIFO, extrinsic and posterior output) | `make coverage` |
 | proofs of the dispatcher, ledger and reorder buffer (4-entry buffer, 2 engines), with plain and a priori jobs (FIFO head, pop, hand-off of la and a_max, slot-store write) | pass | safety and progress pass bounded at 16 cycles and every cover is reached within 12 (`make formal`, 219 s on a loaded machine, 187 s without the a priori part); safety proved unbounded by k-induction (`make formal-induction`, 437 s) | `make formal`, `make formal-induction` |
 | one-line RTL faults | every row killed, proved or one of two waivers | 32 killed, 10 proved, 2 waived, 2 removed, none open (14 rows on the a priori lines: 10 killed, two of them after checks were added to the a priori unit bench and the engine bench, and 4 proved, one of them on a wrapper that limits the path index to the values its parent drives); the proof method caught 7 of 7 control faults | `make mutants` |
-| CI run time, `.ci/run` on a clean clone with an empty HOME | at most 70 minutes on two cores (`taskset -c 0,1`), about 30 on eight | two cores, with the closure of the a priori mode: 3,341 s (elab 1, test 2,408, coverage 139, mutants 793, with formal 766 and lint 327 beside them; 148 passed, 0 failed), on a revision that differs from this one in documents and layout settings only | `.ci/run` |
+| CI run time, `.ci/run` on a clean clone with an empty HOME | at most 45 minutes on two cores (`taskset -c 0,1`), about 30 on eight | not run on this revision; its steps, run one at a time with `JOBS=2` on the busy 8-core machine, took 5,090 s of processor time (test 2,994, mutants 1,506, formal 283, coverage 241, lint 64, elab 2), so at least 42.4 minutes on two cores and an estimated 43.6 as `.ci/run` overlaps them (`doc/verification.rst`, Regression); before the accuracy cases were cut, a two-core run took 3,341 s | `.ci/run`, steps by `make` |
 | whole block at the ASAP7 slow corner, 3.0 ns, with the a priori mode | no negative slack | 4,735,166 cells (the twelve engines 3,921,240, the a priori unit 10,519); worst setup slack -16 ps by the layout estimate, on registers that drive unit ports against port times set by synthesis (Gram and Cholesky unit `row_o`), after two attempts (see known issues); -557 ps by netlist timing, all ten worst paths inside the Gram and Cholesky unit, which is pessimistic. Before the a priori mode: 3,743,832 cells, +11 ps | `make synth` |
 | unit layouts, WC and BC corners, 3.0 ns, one engine and every other unit at full size, each against the crossing budgets of `syn/crossings.tcl` | every net routed, no DRC, no negative slack, routed netlist equal to RTL | 11 of 12 units pass every check, among them the seven other units whose RTL the a priori mode changed (`kur_prior`, `kur_dispatch` at the second attempt, `kur_soft_output`, `kur_job`, `kur_stream`, `kur_context`, `kur_gram_chol`); the engine (379,348 cells) misses setup at WC by 65.3 ps after two attempts and its equivalence check ended undecided (see known issues), with every net routed and no DRC; worst passing WC setup slack +8.6 ps (`kur_gram_chol`), worst hold slack +8.3 ps (`kur_prior`, BC); the MAC array, solver, DMA and register units are those of release 1.0, whose RTL is unchanged; figures and the revision of each layout in `syn/README.rst` | `make pnr` (`make pnr-<unit>`) |
 | block netlist with two engines, `prior_smoke` (two a priori jobs, extrinsic and posterior output) from random state | egress bit-exact | 34 of 34 checks, egress bit-exact; `ul_smoke` 33 of 33 on the netlist of release 1.0, not run again | `make gate-top GATE_SIZE=reduced GATE_CASE=prior_smoke` |
@@ -253,6 +260,11 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   (`doc/detection.rst`, A priori LLRs). The model showed this on one LLR in
   10,534 of a probe built to reach it (clip 38); no accuracy point reaches
   it.
+- CI checks the accuracy figures on the first 375 to 8,000 vectors of each
+  accuracy case, with a one-sided 95 percent binomial bound whose trials
+  are vectors. The eight vectors of a channel share its matrix, so they are
+  not fully independent trials, and the bound does not allow for that. The
+  10,000-vector runs (`make accuracy-full`) are not part of CI.
 - Synthesis's own netlist timing of the engine gives -209 ps on the new
   penalty multiplier of the a priori stage, built as a ripple chain; the
   layout estimate of the engine meets with 44 ps to spare
