@@ -660,6 +660,22 @@ module kur_prior
 
   assert property (head_valid_o && !job_start_i |-> head_o.a_max == head_largest)
   else $error("kur_prior: head A_max %0d, its bytes give %0d", head_o.a_max, head_largest);
+
+  // Head interface as the dispatcher's formal harness assumes it. The head
+  // may still be the last job's in the cycle of the job start, which the
+  // dispatcher ignores, so that cycle is left out.
+  assert property (head_valid_o && !job_start_i |-> pops_q < count_q)
+  else $error("kur_prior: head shown after %0d pops with %0d whole vectors", pops_q, count_q);
+
+  assert property (head_valid_o && !job_start_i |-> head_vector_q == pops_q)
+  else $error("kur_prior: head of vector %0d shown after %0d pops", head_vector_q, pops_q);
+
+  assert property (!job_start_i |=> 32'(count_o) <= 32'($past(count_o)) + 1)
+  else $error("kur_prior: whole vector count rose by more than one in a cycle");
+
+  assert property (!job_start_i && !$past(job_start_i) && !$past(job_start_i, 2)
+                   && pops_q < $past(count_q, 2) |-> head_valid_o)
+  else $error("kur_prior: vector %0d whole for two cycles and not at the head", pops_q);
 `endif
 
 endmodule
