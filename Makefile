@@ -100,10 +100,12 @@ formal:
 	cd dv/formal && sby -f --sequential --prefix ../../$(BUILD)/formal/kur_dispatch \
 		kur_dispatch.sby safety progress reach
 
-# Unbounded proof of the safety properties, too long for CI
+# Unbounded proofs of the safety properties and the progress bounds, too
+# long for CI. The progress proof assumes the invariants the first one proves.
 formal-induction:
 	mkdir -p $(BUILD)/formal
-	cd dv/formal && sby -f --prefix ../../$(BUILD)/formal/kur_dispatch kur_dispatch.sby induction
+	cd dv/formal && sby -f --sequential --prefix ../../$(BUILD)/formal/kur_dispatch \
+		kur_dispatch.sby induction progress_induction
 
 # One-line RTL faults, each run against the test that must catch it
 mutants:

@@ -178,6 +178,16 @@ module kur_dispatch_fv
   // A priori FIFO stand-in: whole vectors, a show-ahead head held until popped
   // ---------------------------------------------------------------------------
 
+  // The prior unit may still show the last job's head in the cycle of the
+  // job start, which the dispatcher ignores. Only the unbounded proofs leave
+  // the head free there, because it made the bounded safety task about two
+  // thirds slower.
+`ifdef LAST_JOB_HEAD
+  localparam bit LastJobHead = 1'b1;
+`else
+  localparam bit LastJobHead = 1'b0;
+`endif
+
   logic [TagW-1:0] whole_q;
   logic [TagW-1:0] pops_q;
   logic head_valid_past_q;
@@ -193,7 +203,7 @@ module kur_dispatch_fv
     end else begin
       if (running && prior_arrive_i && whole_q != SourceLimit) whole_q <= whole_q + 1'b1;
       if (prior_pop) pops_q <= pops_q + 1'b1;
-      head_valid_past_q <= prior_head_valid_i;
+      head_valid_past_q <= prior_head_valid_i && !(LastJobHead && job_start);
       pop_past_q <= prior_pop;
     end
     head_past_q <= prior_head_i;
@@ -201,13 +211,15 @@ module kur_dispatch_fv
 
   // In an a priori job the head is the next vector to pop, and only once it
   // is whole; the vector's index plus one stands in its first LLR bytes. In a
-  // plain job the head is left free.
+  // plain job the head is left free. Each assumption is an assertion of
+  // kur_prior, except that the bounded tasks keep the head invalid in the
+  // first cycle of an a priori job.
   always_comb begin
     if (rst_n) begin
       if (head_valid_past_q && !pop_past_q) begin
         assume (prior_head_valid_i && prior_head_i == head_past_q);
       end
-      if (prior_i && prior_head_valid_i) begin
+      if (prior_i && prior_head_valid_i && !(LastJobHead && job_start)) begin
         assume (running && pops_q < whole_q);
         assume (prior_head_i.la[TagW-1:0] == pops_q + 1'b1);
       end
@@ -404,7 +416,6 @@ module kur_dispatch_fv
   logic out_second_q;
   logic [1:0] out_slot;
   logic [BudgetW-1:0] credit_hold_q;
-  logic [Depth-1:0] written_q;
   logic [1:0] result_slot;
   logic [BudgetW-1:0] expected_credit;
 
@@ -456,14 +467,9 @@ module kur_dispatch_fv
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
-      written_q <= '0;
       slot_credit_q <= '0;
-    end else begin
-      if (rob_wr_valid_q) begin
-        written_q[rob_wr_q.slot[1:0]] <= 1'b1;
-        slot_credit_q[rob_wr_q.slot[1:0]] <= rob_wr_q.credit;
-      end
-      if (out_valid && out_ready_i && out_beat.last) written_q[out_slot] <= 1'b0;
+    end else if (rob_wr_valid_q) begin
+      slot_credit_q[rob_wr_q.slot[1:0]] <= rob_wr_q.credit;
     end
   end
 
@@ -746,6 +752,34 @@ module kur_dispatch_fv
 `ifdef PROGRESS
   logic [3:0] handoff_wait_q;
   logic [3:0] release_wait_q;
+  logic [Depth-1:0][TagW-1:0] written_tag_q;
+  logic [TagW-1:0] whole_past_q;
+  logic [TagW-1:0] whole_settled_q;
+  logic oldest_written;
+
+  // Note the latest row written into each slot by its vector index plus
+  // one. A plain flag per slot, cleared as the older vector of the slot
+  // leaves, would drop the write of a newer vector that came first.
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      written_tag_q <= '0;
+    end else if (rob_wr_valid_q) begin
+      written_tag_q[rob_wr_q.slot[1:0]] <= rob_wr_q.llr[TagW-1:0];
+    end
+  end
+
+  assign oldest_written = written_tag_q[out_slot] == out_count_q + 1'b1;
+
+  // Delay the whole count by the prior unit's two cycles to its head
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      whole_past_q <= '0;
+      whole_settled_q <= '0;
+    end else begin
+      whole_past_q <= whole_q;
+      whole_settled_q <= whole_past_q;
+    end
+  end
 
   always_comb begin
     if (rst_n) begin
@@ -755,9 +789,10 @@ module kur_dispatch_fv
       if (!busy_q[1] && (awaiting_q & (awaiting_q - 1'b1)) != '0) assume (engine_claim_i[1]);
       if (!busy_q[1] && awaiting_q != '0 && !claim[0]) assume (engine_claim_i[1]);
       assume (res_ready_i && out_ready_i);
-      // A priori vectors arrive every cycle and the head shows at once
+      // A priori vectors arrive every cycle, and the head shows two cycles
+      // after its vector is whole, as kur_prior asserts
       if (running) assume (prior_arrive_i);
-      if (prior_i && pops_q < whole_q) assume (prior_head_valid_i);
+      if (prior_i && pops_q < whole_settled_q) assume (prior_head_valid_i);
       handoff_bound: assert (handoff_wait_q < 4'(HandoffBound));
       release_bound: assert (release_wait_q < 4'(ReleaseBound));
     end
@@ -774,13 +809,32 @@ module kur_dispatch_fv
       end else begin
         handoff_wait_q <= '0;
       end
-      if (written_q[out_slot] && !(out_valid && out_ready_i)) begin
+      if (oldest_written && !(out_valid && out_ready_i)) begin
         release_wait_q <= release_wait_q + 1'b1;
       end else begin
         release_wait_q <= '0;
       end
     end
   end
+
+`ifdef INVARIANTS
+  logic [Depth-1:0] tag_in_range;
+  logic [Depth-1:0] tag_matches_done;
+
+  // Each slot's tag is of a vector handed off into it, and a held slot's
+  // tag is its own vector's exactly while the reorder buffer marks it done
+  always_comb begin
+    for (int slot = 0; slot < Depth; slot++) begin
+      tag_in_range[slot] = used[slot] ? written_tag_q[slot] <= slot_seq_q[slot] + 1'b1
+                                      : written_tag_q[slot] == '0;
+      tag_matches_done[slot] = !held[slot]
+          || ((written_tag_q[slot] == slot_seq_q[slot] + 1'b1) == u_dispatch.u_rob.done_q[slot]);
+    end
+    if (running) begin
+      written_tags: assert (tag_in_range == '1 && tag_matches_done == '1);
+    end
+  end
+`endif
 `endif
 
 endmodule
