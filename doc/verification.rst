@@ -1694,7 +1694,14 @@ only once its a priori is whole. The head is valid only while a whole
 vector has not been popped, it stays valid and unchanged until it is
 popped, and its first three LLR bytes hold the index plus one of the vector
 popped next. The other LLR bytes and ``a_max`` are free. In a plain job the
-head is free in every cycle, so it may hold anything.
+head is free in every cycle, so it may hold anything. The prior unit may
+still show the last job's head in the cycle of the job start, which the
+dispatcher ignores, so the unbounded proofs (``LAST_JOB_HEAD``) leave the
+head free in that cycle too. The bounded tasks of ``make formal`` keep it
+invalid there in an a priori job, because leaving it free made the safety
+task about two thirds slower (386 s against 231 s, run side by side on the
+loaded machine). Each of the other assumptions is an assertion of
+``kur_prior`` (see `A priori head assumptions`_).
 
 You run the proofs with:
 
@@ -1722,9 +1729,9 @@ of 30 minutes, because the proof tool then exits with a non-zero code.
      - bounded
      - 16
      - with prompt engines and egress, and in an a priori job with every
-       vector's a priori whole at once and the head shown as soon as it is
-       whole, a vector whose slot is free is handed off within 6 cycles, and
-       a written oldest slot starts leaving within 5
+       vector's a priori whole at once and the head shown two cycles after
+       its vector is whole, a vector whose slot is free is handed off within
+       6 cycles, and a written oldest slot starts leaving within 5
    * - ``reach``
      - cover
      - 13
@@ -1751,11 +1758,15 @@ assumption. This is sound because the prompt environment only adds
 assumptions to that of the safety task, which proves those assertions over
 the same 16 cycles. The depth must therefore not exceed the safety task's.
 In 16 cycles the prompt environment hands off 8 vectors, so every slot is
-reused. Note that the bounds are far from reached there: no hand-off waits
-at all, and the release wait reaches 1 cycle in cycle 9 but never 2. A copy
-of the harness with both bounds set to 1 fails on the release bound, so the
-check is not vacuous, but a wait that grows only after many wraps would go
-unseen.
+reused. The ``progress_induction`` task of ``make formal-induction`` proves
+the same bounds from every reachable state (see `Progress from every
+reachable state`_).
+
+The release wait counts the cycles in which the oldest vector not yet out
+has had its row written and no egress beat moves. The harness keeps, for
+each slot, the index plus one of the vector whose row was written last, and
+compares it with the oldest vector. The hand-off wait counts the cycles in
+which a vector waits in the queue while fewer than 4 vectors hold a slot.
 
 The reach task needs a depth of 13, because its last cover (the third
 vector out) is first reached in cycle 12.
@@ -1814,6 +1825,13 @@ Earlier runs without it took 390 s on one core (``taskset -c 3``), 247 s
 and 241 s of it in the safety task, and 1,160 s of wall time and 523 s of
 processor time on a core that other jobs shared (``taskset -c 7``).
 
+The last run of ``make formal``, with the progress task's head two cycles
+late and its record of written vectors, passed in 692 s of wall time and
+292 s of processor time at a load average of 21 to 33 (safety 670 s and
+275 s, progress 9 s and 8 s, reach 11 s and 9 s). The safety task of the
+harness before these changes, run beside it, took 669 s and 274 s, and its
+model has the same registers, inputs, assumptions and assertions.
+
 With the release's harness, which checked every assertion again in the
 progress task and kept the memories as arrays, the safety and progress tasks
 of ``make formal`` took 47 to 49 minutes each on the same kind of loaded
@@ -1833,14 +1851,19 @@ with:
 
    make formal-induction
 
-The proof passes, with the a priori part of the harness included. It took
-437 s of wall time and 389 s of processor time on the busy machine, not
-pinned to a core. Without the a priori part and with the memories mapped to
+The target then runs the ``progress_induction`` task (see `Progress from
+every reachable state`_). The proof passes, with the a priori part of the
+harness included. It took 437 s of wall time and 389 s of processor time on
+the busy machine, not pinned to a core, and 441 s and 393 s in the last run,
+with the head left free in the job's first cycle. Without
+the a priori part and with the memories mapped to
 flops it had taken 826 s and 696 s, and before the mapping 27 minutes on a
 loaded machine (18 minutes of processor time), so the load of the machine
 weighs more in these figures than the model. It stays out of ``make
 formal``, because the bounded safety task checks the same assertions over 16
-cycles in less processor time.
+cycles in less processor time. The progress proof takes only 20 s, but it
+stands on the invariants of the ``induction`` task, so it runs beside that
+task and not in CI.
 
 Solver trials for moving the proofs into CI gave the following results, all
 on the loaded machine.
@@ -1858,11 +1881,135 @@ on the loaded machine.
   with a read in flight stays at most 2, and no counter passes the one
   behind it). With them the step had not finished with Yices after 15
   minutes.
-* The progress bounds by k-induction at depth 8, with the safety
-  invariants assumed, fail on a state in which the harness's flag of a
-  written slot belongs to an older vector of that slot. By reasoning, not
-  confirmed with a trace, clearing the flag when the older vector leaves
-  can also hide the write of the newer vector, and with it a release wait.
+* Before the harness kept the index of each slot's written vector, the
+  progress bounds by k-induction at depth 8 failed (see `Progress from every
+  reachable state`_).
+
+Progress from every reachable state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``progress_induction`` task proves the two bounds by k-induction at
+depth 8, in the prompt environment of the progress task. It takes every
+other assertion of the harness, the invariants included, as an assumption.
+This is sound because the ``induction`` task proves them for every reachable
+state of the wider environment, and ``make formal-induction`` runs the two
+tasks one after the other. Beside the bounds it proves one invariant of its
+own (``written_tags``): the tag of each slot belongs to a vector handed off
+into it, or is zero before the first hand-off, and a slot still held
+carries its own vector's tag exactly while the reorder buffer marks it done.
+
+The last run of ``make formal-induction`` passed and took 462 s of wall
+time and 411 s of processor time on the shared machine (load average about
+20): 441 s for the ``induction`` task and 20 s for ``progress_induction``.
+
+The longest waits were found with copies of the harness whose bounds were
+lowered, run in the same task. Both bounds set to 2 are proved, so neither
+wait passes 1 cycle in any reachable state. A hand-off bound of 1 fails in
+the base case in cycle 5: an a priori vector enters the queue as its a
+priori becomes whole and waits one cycle for the head. A release bound of 1
+fails the bounded ``progress`` task in cycle 9. The copies are not kept.
+The bounds of 6 and 5 are therefore met with a wide margin, but only in the
+prompt environment. No proof bounds a wait that slow engines or egress
+backpressure cause.
+
+An earlier harness counted the release wait with one flag per slot, set at
+the write of the slot's row and cleared when the slot's vector left the
+egress. k-induction at depth 8 failed on it with the release wait rising
+from 0 to 5, from a state in which the flag of the oldest slot (slot 1,
+vector 9) was set, but vector 9 had not been written,
+its slot was not done and the egress buffer was empty, so there was nothing
+to release. By reading the harness, no run from reset reaches that state.
+The flag is set only by a write to the slot and is cleared as each vector
+of the slot leaves, so a set flag at the oldest vector's slot always
+follows that vector's own write. The induction found the flag unconstrained
+because no invariant tied it to the reorder buffer. The flag could also
+hide a write, which is a
+separate weakness and cannot cause this failure, because a hidden write only
+shortens the counted wait. A cover in the safety environment reached a
+hidden write in cycle 14: vector 0 left the egress while vector 4 had
+already written slot 0, so the flag of slot 0 was cleared under vector 4's
+row. The same cover was not reached within 24 cycles of the progress
+environment. The tag of the written vector removes both problems, and the
+``written_tags`` invariant ties it to the reorder buffer.
+
+A priori head assumptions
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness's assumptions on the a priori FIFO head are assertions at the
+end of ``kur_prior``. They are placed in the module rather than in its
+bench because two of them need the unit's own record of the vector at the
+head and of the pops of the job, and because there they also run in every
+top-level case, where the real dispatcher pops. The cycle of a job start is
+left out of each, as it is in the unbounded proofs. They run in simulation
+only, in ``unit_prior`` (both RAM builds) and in every top-level case, and
+are not proved. They passed ``unit_prior`` and the top-level cases
+``top_prior_smoke``, ``top_prior_abort_waiting``,
+``top_prior_abort_in_flight``, ``top_prior_plain_after_abort_and_reset``,
+``top_prior_reset_mid_traffic`` and
+``sim4_random_start_prior_reset_mid_traffic``, and have not yet run in the
+whole regression. A probe assertion on a copy of ``kur_prior``
+found the head of an earlier job still valid in the first cycle of an a
+priori job twice in the unit bench, once after a job aborted after 20 pops,
+so the bounded tasks' assumption for that cycle does not hold for the unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Assumption of the harness
+     - Assertion of ``kur_prior``
+   * - the head stays valid and unchanged until it is popped
+     - "FIFO head changed before it was popped"
+   * - in an a priori job the head is valid only while a whole vector of
+       the job has not been popped
+     - "head shown after N pops with N whole vectors"
+   * - the head is the vector popped next (its index plus one in the
+       harness's LLR bytes)
+     - "head of vector N shown after N pops", with "differs from the vector
+       written" for its bytes
+   * - the whole count starts at zero, rises by at most one a cycle and
+       never falls within the job
+     - "FIFO not emptied at the job start", "whole vector count rose by
+       more than one in a cycle", "whole vector count went down within a
+       job"
+   * - ``progress`` tasks only: the head shows two cycles after its vector
+       is whole
+     - "whole for two cycles and not at the head"
+
+The other assumptions of the harness are not about the prior unit. The
+source offers an a priori vector only once its a priori is whole, which the
+stream unit's admission assertion checks in the block, and the progress
+tasks take an a priori vector in every cycle.
+
+Each new assertion was seen to fail on a copy of ``kur_prior`` with a
+one-line fault, run in the unit bench (behavioural RAMs, seed 1) with the
+simulator's error limit raised so that every failing assertion shows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Fault
+     - Assertions that failed
+   * - the head is not cleared at a pop
+     - "head shown after", "head of vector N shown after", and the existing
+       "popped as vector" and both "lost or duplicated"
+   * - the head is not reloaded in the cycle of a pop
+     - "whole for two cycles and not at the head" only
+   * - the whole count steps by 2
+     - "rose by more than one", "head of vector N shown after", "whole for
+       two cycles", and the existing "pointers differ", "popped as vector",
+       "more vectors than taken" and "lost or duplicated between the FIFO
+       write and the pop"
+   * - the head is reloaded whenever the read register holds a vector
+     - "head of vector N shown after", "whole for two cycles", and the
+       existing "changed before it was popped", "popped as vector" and both
+       "lost or duplicated"
+
+The progress tasks assumed before that the head shows in the cycle its
+vector becomes whole, which ``kur_prior`` does not do. With the two cycles
+it takes, a vector can wait for its head (the hand-off wait of 1 cycle
+above), and the bounds still hold.
 
 Storage that is never reset starts at zero in the proof (``setundef -init
 -zero``): the queue and grant FIFO entries, the ledger's slot values, the
@@ -1938,6 +2085,12 @@ RTL assertions also run in the dispatch unit bench (``unit_dispatch``).
    * - ``progress``: release within 5 cycles
      - ``kur_rob``: "oldest finished slot not released with room in the
        buffer"
+   * - ``progress_induction``: a held slot's record of its written vector
+       agrees with the reorder buffer's done flag (``written_tags``)
+     - none of its own; ``kur_rob``: "slot written twice before its
+       release" and ``kur_dispatch_check``: "released out of order or
+       unwritten" check the order of writes and releases, and a write that
+       does not mark its slot done shows only as missing egress
 
 The two ``progress`` bounds have no simulation twin of their own. Their
 assertions check the same rules cycle by cycle, from which the bounds

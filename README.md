@@ -118,7 +118,7 @@ layout, and `tools/README.rst` lists the tools behind each step.
 | engine with a priori LLRs against fixed-point exhaustive MAP (no cap) and its own reference, both output modes, weights up to their largest value | equal, no metric past its width | 1,560 records bit-exact (1,512 with a priori LLRs, 72 aborted), 288 exhaustive and invariant checks, no bound assertion fired | `make test` (`unit_tse_prior`, `unit_tse_prior_big`) |
 | starts that wait in the engine's hand-off register behind a refused result record, with every vector bit-exact | a directed case that makes it happen many times | 75 in the engine bench's two wait cases (against 1 in 354 starts before); 60 a run at the top level with the testbench stalling the result path (the case fails below 40) | `make test` (`unit_tse`, `top_corner_result_fifo_full`) |
 | RTL line and branch coverage over the regression and unit benches | at least 90 % | 97.8 % of lines and 96.1 % of branches before exclusions; 99.6 % and 99.4 % after 84 excluded points, each with its reason; 80 of 80 cover points hit, 11 of them on the a priori mode (skip, widened visit, empty record, start staged in a path's last step, codes 9 to 11, dropped older frame, full FIFO, extrinsic and posterior output) | `make coverage` |
-| proofs of the dispatcher, ledger and reorder buffer (4-entry buffer, 2 engines), with plain and a priori jobs (FIFO head, pop, hand-off of la and a_max, slot-store write) | pass | safety and progress pass bounded at 16 cycles and every cover is reached within 12 (`make formal`, 219 s on a loaded machine, 187 s without the a priori part); safety proved unbounded by k-induction (`make formal-induction`, 437 s) | `make formal`, `make formal-induction` |
+| proofs of the dispatcher, ledger and reorder buffer (4-entry buffer, 2 engines), with plain and a priori jobs (FIFO head, pop, hand-off of la and a_max, slot-store write) | pass | safety and progress pass bounded at 16 cycles and every cover is reached within 12 (`make formal`, 219 s on a loaded machine, 187 s without the a priori part, and 692 s at a load average of 21 to 33 for the last run, whose safety task took as long as the previous harness's run beside it); safety proved unbounded by k-induction, and the hand-off and release bounds (6 and 5 cycles) proved by k-induction at depth 8 from every reachable state of the prompt environment (`make formal-induction`, 462 s at a load average of about 20: 441 s safety, 20 s progress) | `make formal`, `make formal-induction` |
 | one-line RTL faults | every row killed, proved or one of two waivers | 32 killed, 10 proved, 2 waived, 2 removed, none open (14 rows on the a priori lines: 10 killed, two of them after checks were added to the a priori unit bench and the engine bench, and 4 proved, one of them on a wrapper that limits the path index to the values its parent drives); the proof method caught 7 of 7 control faults | `make mutants` |
 | CI run time, `.ci/run` on a clean clone with an empty HOME | at most 70 minutes on two cores (`taskset -c 0,1`), about 30 on eight | two cores, with the closure of the a priori mode: 3,341 s (elab 1, test 2,408, coverage 139, mutants 793, with formal 766 and lint 327 beside them; 148 passed, 0 failed), on a revision that differs from this one in documents and layout settings only | `.ci/run` |
 | whole block at the ASAP7 slow corner, 3.0 ns, with the a priori mode | no negative slack | 4,735,166 cells (the twelve engines 3,921,240, the a priori unit 10,519); worst setup slack -16 ps by the layout estimate, on registers that drive unit ports against port times set by synthesis (Gram and Cholesky unit `row_o`), after two attempts (see known issues); -557 ps by netlist timing, all ten worst paths inside the Gram and Cholesky unit, which is pessimistic. Before the a priori mode: 3,743,832 cells, +11 ps | `make synth` |
@@ -202,18 +202,18 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   128-entry reorder window: a path advances one node every six cycles, so
   a vector with thousands of nodes holds its slot for tens of thousands of
   cycles, and hand-off stops once the window is full.
-- The unbounded proof of the dispatcher's safety properties
-  (`make formal-induction`, 437 s) is not run in CI, which runs the bounded
-  proof at depth 16.
-- The progress bounds of the dispatcher proof are checked over 16 cycles
-  only. Within them the hand-off wait never passes 0 and the release wait
-  never passes 1, against bounds of 6 and 5, so a wait that builds up over
-  several wraps of the reorder buffer would go unseen. A copy with both
-  bounds set to 1 fails, so the check is not empty. Proving the bounds by
-  k-induction failed on the harness's flag for a written oldest slot, which
-  is cleared when an older vector in that slot leaves and may then hide a
-  newer vector's write. That reading of the harness was found by reasoning
-  and is not confirmed by a trace.
+- The unbounded proofs of the dispatcher (`make formal-induction`, 462 s)
+  are not run in CI, which runs the bounded proofs at depth 16. The progress
+  part takes 20 s but assumes the safety invariants, which only the 441 s
+  safety part proves.
+- The progress bounds are proved only for a prompt environment: engines
+  that take a waiting vector at once and return every beat without a gap, a
+  result path and an egress that never stall, and an a priori head that
+  shows two cycles after its vector is whole. Waits caused by slow engines
+  or egress backpressure are not bounded by any proof. The bounds have no
+  simulation twin of their own, and neither has the progress proof's
+  invariant that ties its record of written slots to the reorder buffer's
+  done flags.
 - The dispatcher is laid out at 16 percent utilization, because its a
   priori ports bring it to 9,652 pins, and the solution crossing gives it
   100 ps of the solver's share. The solver was not laid out again with
@@ -223,9 +223,14 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   out again.
 - The dispatcher bench (`unit_dispatch`) always offers the a priori FIFO
   head in time, so a dispatcher that handed off an a priori vector without
-  waiting for its head would pass it; only `make formal` catches that. The
-  proof's assumptions on the head stand for the a priori unit's interface
-  as specified and are not proved against `kur_prior`.
+  waiting for its head would pass it; only `make formal` catches that. Each
+  of the proof's assumptions on the head is an assertion at the end of
+  `kur_prior`, which runs in simulation (`unit_prior` and every top-level
+  case) and is not proved. The bounded proofs of `make formal` also assume no valid
+  head in the first cycle of an a priori job, which `kur_prior` does not
+  keep after a job that left vectors unpopped. Only the unbounded proofs
+  leave the head free there, because the bounded safety task ran about two
+  thirds slower with it.
 - The cover point for a visit that only the widening `Wa` lets in leaves
   out jobs with T = 16, where the counter term of the radius does not carry
   the whole `Wa`, so it is not shown in the accuracy runs. `code_prior_tag`
