@@ -1894,9 +1894,10 @@ other assertion of the harness, the invariants included, as an assumption.
 This is sound because the ``induction`` task proves them for every reachable
 state of the wider environment, and ``make formal-induction`` runs the two
 tasks one after the other. Beside the bounds it proves one invariant of its
-own (``written_tags``): the tag of each slot belongs to a vector handed off
-into it, or is zero before the first hand-off, and a slot still held
-carries its own vector's tag exactly while the reorder buffer marks it done.
+own (``written_tags``): the tag of each slot is zero before the slot's
+first hand-off and at most the index plus one of its latest vector after
+it, and a slot still held carries its own vector's tag exactly while the
+reorder buffer marks it done.
 
 The last run of ``make formal-induction`` passed and took 462 s of wall
 time and 411 s of processor time on the shared machine (load average about
@@ -1942,12 +1943,10 @@ head and of the pops of the job, and because there they also run in every
 top-level case, where the real dispatcher pops. The cycle of a job start is
 left out of each, as it is in the unbounded proofs. They run in simulation
 only, in ``unit_prior`` (both RAM builds) and in every top-level case, and
-are not proved. They passed ``unit_prior`` and the top-level cases
-``top_prior_smoke``, ``top_prior_abort_waiting``,
-``top_prior_abort_in_flight``, ``top_prior_plain_after_abort_and_reset``,
-``top_prior_reset_mid_traffic`` and
-``sim4_random_start_prior_reset_mid_traffic``, and have not yet run in the
-whole regression. A probe assertion on a copy of ``kur_prior``
+are not proved. They passed ``unit_prior`` and the 25 a priori entries of
+the regression that are not rate, slot hold or accuracy runs (23
+``top_prior_*`` cases and the two ``sim4_*`` a priori cases), and have not
+yet run in the whole regression. A probe assertion on a copy of ``kur_prior``
 found the head of an earlier job still valid in the first cycle of an a
 priori job twice in the unit bench, once after a job aborted after 20 pops,
 so the bounded tasks' assumption for that cycle does not hold for the unit.
