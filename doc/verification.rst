@@ -1943,10 +1943,10 @@ head and of the pops of the job, and because there they also run in every
 top-level case, where the real dispatcher pops. The cycle of a job start is
 left out of each, as it is in the unbounded proofs. They run in simulation
 only, in ``unit_prior`` (both RAM builds) and in every top-level case, and
-are not proved. They passed ``unit_prior`` and the 25 a priori entries of
-the regression that are not rate, slot hold or accuracy runs (23
-``top_prior_*`` cases and the two ``sim4_*`` a priori cases), and have not
-yet run in the whole regression. A probe assertion on a copy of ``kur_prior``
+are not proved. They passed ``unit_prior`` and the 41 top-level a priori
+entries of the regression (the 39 ``top_prior_*`` cases, rate, slot hold
+and accuracy runs included, and the two ``sim4_*`` a priori cases), and
+have not yet run in the whole regression. A probe assertion on a copy of ``kur_prior``
 found the head of an earlier job still valid in the first cycle of an a
 priori job twice in the unit bench, once after a job aborted after 20 pops,
 so the bounded tasks' assumption for that cycle does not hold for the unit.
