@@ -40,8 +40,11 @@ module kur_tse_record
   logic fifo_out_ready;
   record_t fifo_out;
   logic [BeatCountW-1:0] beat_q;
+  logic out_valid_q;
+  res_t out_q;
+  logic skid_valid_q;
+  res_t skid_q;
 
-  assign fifo_in_valid  = record_valid_i;
   assign record_ready_o = fifo_in_ready;
 
   // Copy the ending path's record, which is kept in record order
@@ -103,33 +106,98 @@ module kur_tse_record
     );
   end
 
+  // Beat of the FIFO head
+  res_t head_beat;
+
   always_comb begin
-    res_o = '0;
-    res_o.slot = fifo_out.head.slot;
-    res_o.ctx = fifo_out.head.ctx;
-    res_o.nodes = fifo_out.head.nodes;
-    res_o.empty = fifo_out.head.empty;
-    res_o.first = (beat_q == '0);
-    res_o.last = (beat_q == fifo_out.head.beats - 1'b1);
+    head_beat = '0;
+    head_beat.slot = fifo_out.head.slot;
+    head_beat.ctx = fifo_out.head.ctx;
+    head_beat.nodes = fifo_out.head.nodes;
+    head_beat.empty = fifo_out.head.empty;
+    head_beat.first = (beat_q == '0);
+    head_beat.last = (beat_q == fifo_out.head.beats - 1'b1);
     for (int e = 0; e < ResultBitsPerBeat; e++) begin
-      res_o.hyp[e] = fifo_out.head.hyp[{beat_q[1:0], 4'(e)}];
-      res_o.has_counter[e] = fifo_out.head.has_counter[{beat_q[1:0], 4'(e)}];
-      res_o.diff[e] = fifo_out.diff[beat_q[1]][{beat_q[0], 4'(e)}];
+      head_beat.hyp[e] = fifo_out.head.hyp[{beat_q[1:0], 4'(e)}];
+      head_beat.has_counter[e] = fifo_out.head.has_counter[{beat_q[1:0], 4'(e)}];
+      head_beat.diff[e] = fifo_out.diff[beat_q[1]][{beat_q[0], 4'(e)}];
     end
   end
 
-  assign res_valid_o = fifo_out_valid;
-  assign fifo_out_ready = res_ready_i && res_o.last;
+  // First beat of the record being written
+  res_t write_beat;
+
+  always_comb begin
+    write_beat = '0;
+    write_beat.slot = fifo_in.head.slot;
+    write_beat.ctx = fifo_in.head.ctx;
+    write_beat.nodes = fifo_in.head.nodes;
+    write_beat.empty = fifo_in.head.empty;
+    write_beat.first = 1'b1;
+    write_beat.last = (fifo_in.head.beats == BeatCountW'(1));
+    for (int e = 0; e < ResultBitsPerBeat; e++) begin
+      write_beat.hyp[e] = fifo_in.head.hyp[e];
+      write_beat.has_counter[e] = fifo_in.head.has_counter[e];
+      write_beat.diff[e] = fifo_in.diff[0][e];
+    end
+  end
+
+  // Next beat for the output stage. A record written into an empty FIFO
+  // sends its first beat in the same cycle, so that it reaches the port as
+  // early as a combinational read would. Its later beats follow from the
+  // FIFO, and a record of one beat does not enter it.
+  logic beat_valid;
+  logic beat_take;
+  logic write_through;
+  res_t beat;
+
+  assign beat_valid = fifo_out_valid || record_valid_i;
+  assign beat = fifo_out_valid ? head_beat : write_beat;
+  assign beat_take = beat_valid && !skid_valid_q;
+  assign write_through = beat_take && !fifo_out_valid;
+
+  assign fifo_in_valid = record_valid_i && !(write_through && write_beat.last);
+  assign fifo_out_ready = beat_take && head_beat.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_q <= '0;
-    end else if (res_valid_o && res_ready_i) begin
-      beat_q <= res_o.last ? '0 : beat_q + 1'b1;
+    end else if (beat_take) begin
+      beat_q <= beat.last ? '0 : beat_q + 1'b1;
     end
   end
 
-  assign idle_o = !fifo_out_valid;
+  // Output stage and skid register. The ready goes only into their enables,
+  // and the FIFO sees the registered skid state in its place.
+  logic out_load;
+
+  assign out_load = !out_valid_q || res_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q  <= 1'b0;
+      skid_valid_q <= 1'b0;
+    end else begin
+      if (out_load) begin
+        out_valid_q <= skid_valid_q || beat_take;
+      end
+      skid_valid_q <= out_valid_q && !res_ready_i && (skid_valid_q || beat_take);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_load && (skid_valid_q || beat_take)) begin
+      out_q <= skid_valid_q ? skid_q : beat;
+    end
+    if (beat_take && out_valid_q) begin
+      skid_q <= beat;
+    end
+  end
+
+  assign res_valid_o = out_valid_q;
+  assign res_o = out_q;
+
+  assign idle_o = !fifo_out_valid && !out_valid_q && !skid_valid_q;
 
 `ifndef SYNTHESIS
   // Result beats held while stalled
@@ -141,7 +209,7 @@ module kur_tse_record
 
   // A refused record stays offered, unchanged, until the FIFO takes it
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   fifo_in_valid && !fifo_in_ready |=> fifo_in_valid && $stable(
+                   record_valid_i && !record_ready_o |=> record_valid_i && $stable(
       fifo_in
   ))
   else $error("kur_tse: result record withdrawn before the FIFO took it");
@@ -157,6 +225,77 @@ module kur_tse_record
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (half_in_ready == {2{fifo_in_ready}}) && (half_out_valid == {2{fifo_out_valid}}))
   else $error("kur_tse: result FIFOs out of step");
+
+  // A beat in the skid register stays there, unchanged, while the port stalls
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   skid_valid_q && !res_ready_i |=> skid_valid_q && $stable(
+      skid_q
+  ))
+  else $error("kur_tse: skid beat changed while stalled");
+
+  // The skid register fills only behind a stalled output beat
+  assert property (@(posedge clk_i) disable iff (!rst_ni) skid_valid_q |-> out_valid_q && $past(
+      out_valid_q && !res_ready_i
+  ))
+  else $error("kur_tse: skid register holds a beat without a stalled output");
+
+  // Count the beats held in the output stage
+  logic [1:0] stage_beats_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_beats_q <= '0;
+    end else begin
+      stage_beats_q <= stage_beats_q + 2'(beat_take) - 2'(res_valid_o && res_ready_i);
+    end
+  end
+
+  // Beats in equal beats out, and the stage never holds more than two
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (stage_beats_q == 2'(out_valid_q) + 2'(skid_valid_q)) && (stage_beats_q != 2'd3))
+  else
+    $error(
+        "kur_tse: output stage holds %0d beats, flags show %0d",
+        stage_beats_q,
+        2'(out_valid_q) + 2'(skid_valid_q)
+    );
+
+  // Every record taken leaves by its last beat. Those not yet gone wait in
+  // the FIFO or as a last beat in the output stage.
+  localparam int unsigned HeldW = 8;
+
+  logic [HeldW-1:0] records_held_q;
+  logic [HeldW-1:0] records_seen;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      records_held_q <= '0;
+    end else begin
+      records_held_q <= records_held_q + HeldW'(record_valid_i && record_ready_o)
+          - HeldW'(res_valid_o && res_ready_i && res_o.last);
+    end
+  end
+
+  assign records_seen = HeldW'(u_fifo_head.count_q) + HeldW'(out_valid_q && out_q.last)
+      + HeldW'(skid_valid_q && skid_q.last);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) records_held_q == records_seen)
+  else $error("kur_tse: %0d records taken and not sent, %0d held", records_held_q, records_seen);
+
+  // Records leave whole and in order: a first beat follows every last beat
+  logic port_first_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_first_q <= 1'b1;
+    end else if (res_valid_o && res_ready_i) begin
+      port_first_q <= res_o.last;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   res_valid_o |-> (res_o.first == port_first_q))
+  else $error("kur_tse: result beat out of its record");
 `endif
 
 endmodule
