@@ -461,7 +461,10 @@ crossing solution_ready -wire near -launch 1200 -capture 1650 \
   -to {kur_trisolve zvec_ready_i}
 
 # Dispatcher and engines, across the floorplan. Each engine takes the
-# vector into a register, behind the enable that the grant drives.
+# vector into a register, behind the enable that the grant drives. Its
+# result beat leaves a register, and its result ready drives only the enables
+# of the output stage. The dispatcher forms eng_res_ready_o from eng_res_i by
+# logic (about 850 ps), which the two result rows leave 900 ps for.
 crossing engine_start_valid -wire far -launch 2150 -capture enable \
   -from {kur_dispatch start_valid_o*} \
   -to {kur_tse start_valid_i}
@@ -471,10 +474,10 @@ crossing engine_start -wire far -launch 2400 -capture register \
 crossing engine_ready -wire far -launch large_register -capture 1750 \
   -from {kur_tse start_ready_o} \
   -to {kur_dispatch start_ready_i*}
-crossing engine_result -wire far -launch 900 -capture 1600 \
+crossing engine_result -wire far -launch large_register -capture 1750 \
   -from {kur_tse {res_valid_o res_o*}} \
   -to {kur_dispatch {eng_res_valid_i* eng_res_i*}}
-crossing engine_result_ready -wire far -launch 2300 -capture 200 \
+crossing engine_result_ready -wire far -launch 2150 -capture enable \
   -from {kur_dispatch eng_res_ready_o*} \
   -to {kur_tse res_ready_i}
 
