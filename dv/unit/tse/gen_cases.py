@@ -128,14 +128,16 @@ class Writer:
                 fields.append(hex_signed(im, 18))
             self.stim.write(" ".join(fields) + "\n")
 
-    def vector(self, seq, slot, ctx_slot, cap, z, checkpoints, aborted, prior, soft):
+    def vector(self, seq, slot, ctx_slot, cap, z, checkpoints, aborted, prior, soft, skips):
         """Hand-off line and expected record with its LLRs.
 
         checkpoints lists (nodes, record) after every step that changed the
         record; the last one is the final record. An aborted path must match
         the checkpoint in force at the node count it reports, so only
         vectors that may be aborted carry more than the final one. soft is
-        (llr_clip, scale_mant, scale_exp) of the context.
+        (llr_clip, scale_mant, scale_exp) of the context. skips lists the
+        node count after each skipped child, so that an aborted path is
+        expected to have skipped those at or below the count it reports.
         """
         if not aborted:
             checkpoints = checkpoints[-1:]
@@ -159,6 +161,8 @@ class Writer:
             parts.append(f"{nodes} {empty} {hyp_word:x} {has_word:x}")
             parts.append(" ".join(format(d, "x") for d in diff))
             parts.append(" ".join(hex_signed(v, 8) for v in llrs))
+        parts.append(f"{len(skips)}")
+        parts.append(" ".join(str(n) for n in skips))
         self.expect.write(" ".join(p for p in parts if p) + "\n")
         self.records += 1
 
@@ -345,9 +349,15 @@ class Generator:
                 self.prior_changed += 1
         self.skips += search.skips
         self.peak = max(self.peak, search.peak)
+
+        # Note the node count after each skipped child; every step adds one trace entry
+        skips = [n + 1 for n, entry in enumerate(search.trace) if entry[4] == "skip"]
+        if len(skips) != search.skips or len(search.trace) != search.nodes - (ctx.layers == 1):
+            raise RuntimeError(f"{label}: trace of {len(search.trace)} steps does not match "
+                               f"{search.nodes} nodes and {search.skips} skips")
         slot = getattr(ctx, "slot", self.ctx_slot)
         self.writer.vector(self.seq, self.seq % 128, slot, cap, z, checkpoints, aborted, prior,
-                           ctx.soft)
+                           ctx.soft, skips)
         self.seq += 1
         return search, checkpoints[-1][1]
 

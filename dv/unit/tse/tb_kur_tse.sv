@@ -65,6 +65,7 @@ module tb_kur_tse;
   int unsigned exp_cap[128];
   logic exp_open[128];
   logic exp_aborted[128];
+  int unsigned exp_skips[128][$];
 
   int unsigned passed;
   int unsigned failed;
@@ -98,6 +99,9 @@ module tb_kur_tse;
   int unsigned prior_records;
   int unsigned empty_records;
   int unsigned llr_errors;
+  int unsigned skips_seen;
+  int unsigned skips_expected;
+  int unsigned skip_mismatches;
 
   // Bench counters are cleared by the stimulus process, so they use plain always
   always @(posedge clk) cycle <= cycle + 1;
@@ -119,6 +123,15 @@ module tb_kur_tse;
     pending_before <= dut.u_step.start_pending_q;
     if (rst_n && dut.u_step.start_pending_q && !pending_before && !dut.u_step.s0_free) begin
       waiting_starts <= waiting_starts + 1;
+    end
+  end
+
+  // Count skipped children by the slot of their path
+  int unsigned got_skips[128];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_step.s0_visit && dut.u_step.s0_skip) begin
+      got_skips[dut.u_step.slot_rd[dut.u_step.turn_q]]++;
     end
   end
 
@@ -247,6 +260,23 @@ module tb_kur_tse;
     end
     if (exp_mode[slot] != 0) prior_records++;
 
+    // Compare the skipped children with the model's, up to the reported node count
+    begin
+      int unsigned want;
+      want = 0;
+      foreach (exp_skips[slot][k]) begin
+        if (exp_skips[slot][k] <= nodes) want++;
+      end
+      skips_seen += got_skips[slot];
+      skips_expected += want;
+      if (got_skips[slot] != want) begin
+        errors++;
+        skip_mismatches++;
+        $display("[%0d] slot %0d: %0d skipped children, the model %0d within %0d nodes (%0d)",
+                 cycle, slot, got_skips[slot], want, nodes, exp_skips[slot].size());
+      end
+    end
+
     for (int j = 0; j < MaxBits; j++) begin
       if (j >= total) begin
         if (got_hyp[j] || got_has[j] || (got_diff[j] != '0)) errors++;
@@ -325,6 +355,8 @@ module tb_kur_tse;
     int unsigned mant;
     int scale;
     int unsigned empty;
+    int unsigned skips;
+    int unsigned skip_node;
     logic [MaxBits-1:0] hyp;
     logic [MaxBits-1:0] has;
     logic [DiffW-1:0] value;
@@ -363,11 +395,18 @@ module tb_kur_tse;
         exp_llr[slot][p][j] = byte_value;
       end
     end
+    void'($fscanf(fd, "%d", skips));
+    exp_skips[slot].delete();
+    for (int k = 0; k < skips; k++) begin
+      void'($fscanf(fd, "%d", skip_node));
+      exp_skips[slot].push_back(skip_node);
+    end
     if (exp_open[slot]) begin
       $display("[%0d] FAIL slot %0d reused while open", cycle, slot);
       failed++;
     end
     exp_open[slot] = 1'b1;
+    got_skips[slot] = 0;
     exp_cap[slot] = cap;
     exp_ctx[slot] = ctx;
     exp_aborted[slot] = aborted;
@@ -420,6 +459,9 @@ module tb_kur_tse;
     prior_records = 0;
     empty_records = 0;
     llr_errors = 0;
+    skips_seen = 0;
+    skips_expected = 0;
+    skip_mismatches = 0;
     skip_checks = 0;
     skip_faults = 0;
     check_empty = 1'b0;
@@ -608,6 +650,8 @@ module tb_kur_tse;
     if (outstanding != 0) failed += outstanding;
     failed += skip_faults;
     $display("%0d skipped children checked, %0d changed another level", skip_checks, skip_faults);
+    $display("%0d skipped children counted, the model %0d up to each node count, %0d differ",
+             skips_seen, skips_expected, skip_mismatches);
     $display("%0d aborted records checked, %0d of them before any leaf", aborted_records,
              aborted_without_leaf);
     $display("%0d records with a priori LLRs, %0d empty records, %0d LLR mismatches",
