@@ -522,7 +522,39 @@ path that reaches its end waits too, step by step, without visiting a node,
 and ends at its first step after the record has been taken. Result records
 leave the FIFO in the order in which paths ended, beat by beat, and the beats
 of one record are never interleaved with another. ``idle_o`` is high when
-every path is idle and no record waits in or for the FIFO.
+every path is idle and no beat waits in the FIFO, in the output stage or for
+the FIFO.
+
+The result port is registered on both sides. ``res_valid_o`` and ``res_o``
+come straight from the output register, and ``res_ready_i`` drives only the
+enables of the output stage, so neither crosses any logic in the engine. The
+FIFO and the beat counter see the state of the skid register in place of the
+ready.
+
+.. list-table:: Output stage of ``kur_tse_record``
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Register
+     - Content
+   * - ``out_valid_q``, ``out_q``
+     - the beat on the port, loaded when the port is empty or its beat is
+       taken
+   * - ``skid_valid_q``, ``skid_q``
+     - a beat taken into the stage in a cycle in which the port stalled,
+       moved to the output register when the port takes its beat
+   * - ``beat_q``
+     - beats of the FIFO head already passed to the output stage
+
+A beat moves into the output stage in every cycle in which the skid register
+is empty, so the port gives one beat a cycle while ``res_ready_i`` stays
+high. When the FIFO is empty, the first beat of the record being written
+goes straight to the output stage, and the record reaches the port in the
+cycle after it was taken, as it would from a FIFO read at the port. Its
+further beats follow from the FIFO, and a record of one beat is not written
+into it. A FIFO entry is freed when its last beat enters the output stage, so
+the engine holds up to ``result_fifo_depth`` records (4) in the FIFO and two
+beats after them.
 
 Engine structure
 ----------------
@@ -556,7 +588,8 @@ it, and the other stages read it through that module's ports.
        (``kur_tse_leaf``) and radius
    * - ``kur_tse_record``
      - after 0
-     - packing of the ending path's record, the result FIFO and the beats
+     - packing of the ending path's record, the result FIFO, and the output
+       and skid registers of the result port
    * - ``kur_tse_ctx``
      - 0 to 1
      - copy of every context slot, written by the broadcast, with each
