@@ -421,8 +421,9 @@ contain and where each item is checked.
        paths end together,
        while ``result_stall`` closes the result path for 250 of every 401
        cycles, so that records wait for a full result FIFO and starts wait
-       in an engine's hand-off register (60 times in a run of
-       ``top_corner_result_fifo_full``, which requires 40)
+       in an engine's hand-off register (``top_corner_result_fifo_full``
+       requires 40; it counted 60 before the engine's result port was
+       registered and counts none since, a known failure)
      - egress beats, ``NODES``, waiting-start count, cover points
        ``engine_record_held`` and ``engine_start_waiting``
    * - downlink precoding
@@ -1563,8 +1564,12 @@ The cover points of the a priori mode count these events:
 
 The engine bench's case writer (``dv/unit/tse/gen_cases.py``) prints the
 skipped children of its reference model, which runs every search to its
-end, aborted ones included, and the bench prints the empty records that the
-model expects at the records it compares. The counts of the RTL are those of
+end, aborted ones included. It also writes, with each expected record, the
+node count after every skip, and the bench requires each record's skips to
+equal the model's skips at or below the node count the record reports,
+because an aborted record is exact only given its node count. The bench
+also prints the empty records that the model expects at the records it
+compares. The counts of the RTL are those of
 ``engine_skip`` and ``engine_record_empty``, in the bench's database
 (``build/coverage/data/unit_tse.dat``) and in the top-level runs'
 databases. ``dv/coverage/engine_counts.py`` runs the case writer's model
@@ -1665,8 +1670,12 @@ the points that no run reaches:
 
 In the engine bench of this run ``engine_widened_visit`` counted 484, as
 the model did. ``engine_skip`` counted 18,660 against the model's 18,686, of
-which 52 lie in aborted vectors. The difference was not traced vector by
-vector. The bench's 36 empty records equal the count of
+which 52 lie in aborted vectors. The 26 skips that the engine did not count
+lie in six aborted vectors of three a priori abort cases, all after the node
+count that each record reports. The engine stops at the abort, as
+:doc:`detection` requires, and the model runs every search to its end. With
+the skips counted up to each record's node count the two agree on every
+record (18,660 against 18,660). The bench's 36 empty records equal the count of
 ``engine_record_empty``. Of the a priori cover
 points, ``code_prior_tag`` (1 hit), ``code_prior_long`` (2),
 ``code_prior_short`` (4) and ``prior_older_frame_dropped`` (4 at the top

@@ -96,9 +96,9 @@ layout, and `tools/README.rst` lists the tools behind each step.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | uplink, 8 layers 64-QAM, 32 antennas, budget 48, channel every 96 vectors, 16,384 vectors | at most 4.4 cycles a vector | 4.154 cycles a vector, 80.4 % of vectors at their cap, bit-exact | `make test` (`top_rate_ul_8x64`) |
-| uplink, 4 layers 64-QAM, budget 24, same conditions | at most 2.2 | 2.158, 70.9 % at their cap, bit-exact | `make test` (`top_rate_ul_4x64`) |
+| uplink, 4 layers 64-QAM, budget 24, same conditions | at most 2.2 | 2.159, 70.9 % at their cap, bit-exact | `make test` (`top_rate_ul_4x64`) |
 | downlink, 8 layers, 32 antennas, 16,384 vectors | at most 4.4 | 4.025, bit-exact | `make test` (`top_rate_dl_8`) |
-| longest reorder slot hold in the uplink rate runs | at most 0.8 x 128 vector periods (450.56 and 225.28 cycles) | 435 at 8 layers (vector 11,348); 227 at 4 layers (vector 6,250, above, see known issues) | `make test` (`top_slot_hold_ul_8x64`, `top_slot_hold_ul_4x64`) |
+| longest reorder slot hold in the uplink rate runs | at most 0.8 x 128 vector periods (450.56 and 225.28 cycles) | 435 at 8 layers (vector 11,348); 226 at 4 layers (vector 8,634, above, see known issues) | `make test` (`top_slot_hold_ul_8x64`, `top_slot_hold_ul_4x64`) |
 | LLR accuracy, T = 16 no cap, 4 layers 16-QAM at 3 dB, 8 antennas, rho = N0, LLR scale 8 a nat, clip 127, 10,000 vectors | at least 99 % of LLRs within 2 LSB of floating-point max-log; hard decisions equal to floating-point ML on at least 99.9 % of vectors | 100.000 % within 2 LSB; 99.99 % of hard decisions; 163.6 nodes a vector | `make test` (`top_accuracy_16qam_3db`) |
 | same, 4 layers 16-QAM at 8 dB | same | 100.000 %; 100 %; 18.0 nodes | `make test` (`top_accuracy_16qam_8db`) |
 | same, 3 layers 64-QAM at 8 dB | same | 100.000 %; 99.98 %; 86.1 nodes | `make test` (`top_accuracy_64qam_8db`) |
@@ -116,7 +116,7 @@ layout, and `tools/README.rst` lists the tools behind each step.
 | a priori accuracy, T = 16 no cap, a priori LLRs at an a priori information of 0.5, 8 antennas, 10,000 vectors a point and mode: 4 layers 16-QAM at 3 and 8 dB, 3 layers 64-QAM at 8 and 14 dB | at least 99 % of extrinsic LLRs within 2 LSB of floating-point max-log; posterior hard decisions equal to floating-point max-log MAP on at least 99.9 % of vectors | extrinsic: 100.000 % within 2 LSB at all four points (largest error 0.51, 0.52, 0.53 and 0.60 LSB); posterior hard decisions: 100 %, 100 %, 99.99 % and 100 % | `make test` (`top_prior_accuracy_*`) |
 | same eight runs, block egress against the fixed-point exhaustive MAP result | equal on every vector | equal on all 80,000 vectors | `make test` (`top_prior_accuracy_*`) |
 | engine with a priori LLRs against fixed-point exhaustive MAP (no cap) and its own reference, both output modes, weights up to their largest value | equal, no metric past its width | 1,560 records bit-exact (1,512 with a priori LLRs, 72 aborted), 288 exhaustive and invariant checks, no bound assertion fired | `make test` (`unit_tse_prior`, `unit_tse_prior_big`) |
-| starts that wait in the engine's hand-off register behind a refused result record, with every vector bit-exact | a directed case that makes it happen many times | 75 in the engine bench's two wait cases (against 1 in 354 starts before); 60 a run at the top level with the testbench stalling the result path (the case fails below 40) | `make test` (`unit_tse`, `top_corner_result_fifo_full`) |
+| starts that wait in the engine's hand-off register behind a refused result record, with every vector bit-exact | a directed case that makes it happen many times | 78 in the engine bench's two wait cases (52 and 26, against minimums of 20 and 12); none at the top level with the testbench stalling the result path, so the case fails its minimum of 40 (see known issues) | `make test` (`unit_tse`, `top_corner_result_fifo_full`) |
 | RTL line and branch coverage over the regression and unit benches | at least 90 % | 97.8 % of lines and 96.1 % of branches before exclusions; 99.6 % and 99.4 % after 84 excluded points, each with its reason; 80 of 80 cover points hit, 11 of them on the a priori mode (skip, widened visit, empty record, start staged in a path's last step, codes 9 to 11, dropped older frame, full FIFO, extrinsic and posterior output) | `make coverage` |
 | proofs of the dispatcher, ledger and reorder buffer (4-entry buffer, 2 engines), with plain and a priori jobs (FIFO head, pop, hand-off of la and a_max, slot-store write) | pass | safety and progress pass bounded at 16 cycles and every cover is reached within 12 (`make formal`, 219 s on a loaded machine, 187 s without the a priori part); safety proved unbounded by k-induction (`make formal-induction`, 437 s) | `make formal`, `make formal-induction` |
 | one-line RTL faults | every row killed, proved or one of two waivers | 32 killed, 10 proved, 2 waived, 2 removed, none open (14 rows on the a priori lines: 10 killed, two of them after checks were added to the a priori unit bench and the engine bench, and 4 proved, one of them on a wrapper that limits the path index to the values its parent drives); the proof method caught 7 of 7 control faults | `make mutants` |
@@ -134,12 +134,14 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
 
 ## Known issues
 
-- At 4 layers the longest time a vector holds its reorder slot is 227
-  cycles (vector 6,250 of 16,384) against the bound of 0.8 x 128 x 2.2 =
+- At 4 layers the longest time a vector holds its reorder slot is 226
+  cycles (vector 8,634 of 16,384) against the bound of 0.8 x 128 x 2.2 =
   225.28 cycles (`top_slot_hold_ul_4x64`, listed in
   `dv/tests/known_failures.list`). The registered engine hand-off added up
-  to three cycles to a hold, and the shorter result path took back two. At
-  8 layers it is 435 against 450.56. The rates stay within their targets,
+  to three cycles to a hold, and the shorter result path took back two.
+  The registered result port moved the hold from 227 to 226 cycles and the
+  rate from 2.158 to 2.159 cycles a vector. At 8 layers it is 435 against
+  450.56. The rates stay within their targets,
   and no result depends on the hold, because caps depend only on the data.
 - `make synth` misses 3.0 ns by 16 ps by the layout estimate, after two
   attempts: the job unit's code no longer waits for its tie compare on the
@@ -161,16 +163,19 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   netlist as well. `ul_smoke` was not run again on a netlist after release
   1.0, and `prior_smoke` sends no a priori beat in the first cycle after
   reset.
-- Starts that wait in the engine's hand-off register, because the
-  announced path's record was refused, stay rare at the top level (0 to 3 a
-  run) unless the testbench stalls the result path. The soft-output unit
-  never lowers its ready, and its rate equals or exceeds the solver's, so
-  only the result arbiter's share of twelve engines fills a result FIFO.
-  `top_corner_result_fifo_full` therefore closes the path between the
-  dispatcher and the soft-output unit for 250 of every 401 cycles, and the
-  engine bench holds its result port. Its count of 60 comes from one seed
-  and can move with any change to the engines' timing, which the case's
-  minimum of 40 would show.
+- `top_corner_result_fifo_full` fails its minimum of 40 starts that wait
+  in an engine's hand-off register: it counts none (listed in
+  `dv/tests/known_failures.list`), against 60 before the result port was
+  registered. Records are still refused about as often (5,254 cycles with
+  an ending path refused, against 5,143), but no start is announced to a
+  path whose record is then refused. Each engine now holds two more result
+  beats before it refuses a record, and the likely cause, not measured, is
+  that its paths then end and free themselves while the 128-vector reorder
+  window keeps the dispatcher from handing off more vectors. Nine other
+  stall patterns and two job mixes with longer records gave at most 4. The
+  engine bench still produces 52 and 26 such waits in its two wait cases,
+  so the waiting start stays covered there. Every vector of the case is
+  bit-exact.
 - In the engine bench, a result port held closed in a pattern whose period
   is a multiple of six (40 of every 42 cycles) reopened on the same path
   turns every time, and one path's record waited about 4,400 cycles while
@@ -195,7 +200,10 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   port on both sides and a minimum input delay that stands for the
   launching unit's clock tree are the candidate fixes (`syn/README.rst`,
   Layout). Before the a priori mode the engine missed by 66.8 ps against
-  the crossing budgets and was proved equal.
+  the crossing budgets and was proved equal. The result port is now
+  registered on both sides (`rtl/kur_tse_record.sv`), and the two result
+  crossings give the engine a register launch and an enable capture; the
+  layout figures here are of the RTL before that change.
 - Searches with no cap at 4-layer 16-QAM and 3 dB run at about 73 cycles a
   vector against 13.6 from the engines' node rate alone. No rate is
   specified for uncapped searches. The likely cause, not measured, is the
@@ -231,9 +239,7 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   the whole `Wa`, so it is not shown in the accuracy runs. `code_prior_tag`
   is hit once (`top_prior_errors`), and a start staged in a path's last step
   is hit only in the rate runs and a few stressed cases, so it depends on
-  the engines' timing. In the engine bench the RTL counts 18,660 skips
-  against the model's 18,686; the difference lies in aborted vectors, which
-  the model runs to their end, and was not traced vector by vector.
+  the engines' timing.
 - Two mutant rows rest on more than a port-level test. `m40` is proved on a
   wrapper that limits the engine's path index to 0 to 5, which rests on
   reading `kur_tse_step` (its turn count resets to 0 and wraps after path
@@ -253,10 +259,13 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   (`doc/detection.rst`, A priori LLRs). The model showed this on one LLR in
   10,534 of a probe built to reach it (clip 38); no accuracy point reaches
   it.
-- Synthesis's own netlist timing of the engine gives -209 ps on the new
-  penalty multiplier of the a priori stage, built as a ripple chain; the
-  layout estimate of the engine meets with 44 ps to spare
-  (`make synth-kur_tse`).
+- Synthesis's own netlist timing of the engine gives -233.6 ps, from the
+  a priori stage's low-level register into the leaf minima
+  (`u_cancel.u_prior` to `u_update.u_nearest_i`); the layout estimate of
+  the engine with the registered result port meets with 17.1 ps to spare,
+  on the cost tables of the cancellation stage, and the result port with
+  159.5 ps (`make synth-kur_tse`). Before the change the estimate met with
+  44 ps and the netlist timing gave -209 ps on the penalty multiplier.
 
 ## Release
 
