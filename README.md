@@ -117,7 +117,7 @@ layout, and `tools/README.rst` lists the tools behind each step.
 | same eight runs, block egress against the fixed-point exhaustive MAP result | equal on every vector | equal on all 80,000 vectors | `make test` (`top_prior_accuracy_*`) |
 | engine with a priori LLRs against fixed-point exhaustive MAP (no cap) and its own reference, both output modes, weights up to their largest value | equal, no metric past its width | 1,560 records bit-exact (1,512 with a priori LLRs, 72 aborted), 288 exhaustive and invariant checks, no bound assertion fired | `make test` (`unit_tse_prior`, `unit_tse_prior_big`) |
 | starts that wait in the engine's hand-off register behind a refused result record, with every vector bit-exact | a directed case that makes it happen many times | 78 in the engine bench's two wait cases (52 and 26, against minimums of 20 and 12); none at the top level with the testbench stalling the result path, so the case fails its minimum of 40 (see known issues) | `make test` (`unit_tse`, `top_corner_result_fifo_full`) |
-| RTL line and branch coverage over the regression and unit benches | at least 90 % | 97.8 % of lines and 96.1 % of branches before exclusions; 99.6 % and 99.4 % after 84 excluded points, each with its reason; 80 of 80 cover points hit, 11 of them on the a priori mode (skip, widened visit, empty record, start staged in a path's last step, codes 9 to 11, dropped older frame, full FIFO, extrinsic and posterior output) | `make coverage` |
+| RTL line and branch coverage over the regression and unit benches | at least 90 % | 97.8 % of lines and 96.0 % of branches before exclusions; 99.6 % and 99.4 % after 84 excluded points, each with its reason; 80 of 80 cover points hit, 11 of them on the a priori mode (skip, widened visit, empty record, start staged in a path's last step, codes 9 to 11, dropped older frame, full FIFO, extrinsic and posterior output) | `make coverage` |
 | proofs of the dispatcher, ledger and reorder buffer (4-entry buffer, 2 engines), with plain and a priori jobs (FIFO head, pop, hand-off of la and a_max, slot-store write) | pass | safety and progress pass bounded at 16 cycles and every cover is reached within 12 (`make formal`, 219 s on a loaded machine, 187 s without the a priori part); safety proved unbounded by k-induction (`make formal-induction`, 437 s) | `make formal`, `make formal-induction` |
 | one-line RTL faults | every row killed, proved or one of two waivers | 32 killed, 10 proved, 2 waived, 2 removed, none open (14 rows on the a priori lines: 10 killed, two of them after checks were added to the a priori unit bench and the engine bench, and 4 proved, one of them on a wrapper that limits the path index to the values its parent drives); the proof method caught 7 of 7 control faults | `make mutants` |
 | CI run time, `.ci/run` on a clean clone with an empty HOME | at most 70 minutes on two cores (`taskset -c 0,1`), about 30 on eight | two cores, with the closure of the a priori mode: 3,341 s (elab 1, test 2,408, coverage 139, mutants 793, with formal 766 and lint 327 beside them; 148 passed, 0 failed), on a revision that differs from this one in documents and layout settings only | `.ci/run` |
