@@ -417,13 +417,13 @@ contain and where each item is checked.
      - egress beats
    * - full result FIFO (``corner_result_fifo_full``)
      - 1 to 4 layers of every modulation with caps of N or N+1 and no
-       credit, so vectors of two or more layers end at their caps and many
-       paths end together,
-       while ``result_stall`` closes the result path for 250 of every 401
-       cycles, so that records wait for a full result FIFO and starts wait
-       in an engine's hand-off register (``top_corner_result_fifo_full``
-       requires 40; it counted 60 before the engine's result port was
-       registered and counts none since, a known failure)
+       credit, 48,000 vectors, while ``result_stall`` closes the result
+       path for 62 of every 101 cycles, so that records wait for a full
+       result FIFO and starts wait in an engine's hand-off register
+       (``top_corner_result_fifo_full`` requires 40). A start waits only
+       when another path of its engine ends in the same turn round and
+       fills the FIFO in the two cycles after the announcement, which
+       happens about once in 2,000 cycles, so the jobs are long.
      - egress beats, ``NODES``, waiting-start count, cover points
        ``engine_record_held`` and ``engine_start_waiting``
    * - downlink precoding

@@ -116,7 +116,7 @@ layout, and `tools/README.rst` lists the tools behind each step.
 | a priori accuracy, T = 16 no cap, a priori LLRs at an a priori information of 0.5, 8 antennas, 10,000 vectors a point and mode: 4 layers 16-QAM at 3 and 8 dB, 3 layers 64-QAM at 8 and 14 dB | at least 99 % of extrinsic LLRs within 2 LSB of floating-point max-log; posterior hard decisions equal to floating-point max-log MAP on at least 99.9 % of vectors | extrinsic: 100.000 % within 2 LSB at all four points (largest error 0.51, 0.52, 0.53 and 0.60 LSB); posterior hard decisions: 100 %, 100 %, 99.99 % and 100 % | `make test` (`top_prior_accuracy_*`) |
 | same eight runs, block egress against the fixed-point exhaustive MAP result | equal on every vector | equal on all 80,000 vectors | `make test` (`top_prior_accuracy_*`) |
 | engine with a priori LLRs against fixed-point exhaustive MAP (no cap) and its own reference, both output modes, weights up to their largest value | equal, no metric past its width | 1,560 records bit-exact (1,512 with a priori LLRs, 72 aborted), 288 exhaustive and invariant checks, no bound assertion fired | `make test` (`unit_tse_prior`, `unit_tse_prior_big`) |
-| starts that wait in the engine's hand-off register behind a refused result record, with every vector bit-exact | a directed case that makes it happen many times | 78 in the engine bench's two wait cases (52 and 26, against minimums of 20 and 12); none at the top level with the testbench stalling the result path, so the case fails its minimum of 40 (see known issues) | `make test` (`unit_tse`, `top_corner_result_fifo_full`) |
+| starts that wait in the engine's hand-off register behind a refused result record, with every vector bit-exact | a directed case that makes it happen many times | 78 in the engine bench's two wait cases (52 and 26, against minimums of 20 and 12); 75 at the top level with the testbench stalling the result path (minimum 40) | `make test` (`unit_tse`, `top_corner_result_fifo_full`) |
 | RTL line and branch coverage over the regression and unit benches | at least 90 % | 97.8 % of lines and 96.0 % of branches before exclusions; 99.6 % and 99.4 % after 84 excluded points, each with its reason; 80 of 80 cover points hit, 11 of them on the a priori mode (skip, widened visit, empty record, start staged in a path's last step, codes 9 to 11, dropped older frame, full FIFO, extrinsic and posterior output) | `make coverage` |
 | proofs of the dispatcher, ledger and reorder buffer (4-entry buffer, 2 engines), with plain and a priori jobs (FIFO head, pop, hand-off of la and a_max, slot-store write) | pass | safety and progress pass bounded at 16 cycles and every cover is reached within 12 (`make formal`, 219 s on a loaded machine, 187 s without the a priori part); safety proved unbounded by k-induction (`make formal-induction`, 437 s) | `make formal`, `make formal-induction` |
 | one-line RTL faults | every row killed, proved or one of two waivers | 32 killed, 10 proved, 2 waived, 2 removed, none open (14 rows on the a priori lines: 10 killed, two of them after checks were added to the a priori unit bench and the engine bench, and 4 proved, one of them on a wrapper that limits the path index to the values its parent drives); the proof method caught 7 of 7 control faults | `make mutants` |
@@ -163,19 +163,6 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   netlist as well. `ul_smoke` was not run again on a netlist after release
   1.0, and `prior_smoke` sends no a priori beat in the first cycle after
   reset.
-- `top_corner_result_fifo_full` fails its minimum of 40 starts that wait
-  in an engine's hand-off register: it counts none (listed in
-  `dv/tests/known_failures.list`), against 60 before the result port was
-  registered. Records are still refused about as often (5,254 cycles with
-  an ending path refused, against 5,143), but no start is announced to a
-  path whose record is then refused. Each engine now holds two more result
-  beats before it refuses a record, and the likely cause, not measured, is
-  that its paths then end and free themselves while the 128-vector reorder
-  window keeps the dispatcher from handing off more vectors. Nine other
-  stall patterns and two job mixes with longer records gave at most 4. The
-  engine bench still produces 52 and 26 such waits in its two wait cases,
-  so the waiting start stays covered there. Every vector of the case is
-  bit-exact.
 - In the engine bench, a result port held closed in a pattern whose period
   is a multiple of six (40 of every 42 cycles) reopened on the same path
   turns every time, and one path's record waited about 4,400 cycles while
