@@ -17,6 +17,9 @@ PATTERNS = {
     "slack": re.compile(
         r"^signoff: corner (\w+) setup slack (-?[\d.]+) ps, hold slack (-?[\d.]+) ps$"
     ),
+    "tree": re.compile(
+        r"^signoff: clock tree (-?[\d.]+) to (-?[\d.]+) ps, figure (\d+) ps$"
+    ),
     "verdict": re.compile(r"^signoff: (pass|FAIL) \((\d+) failed checks\)$"),
 }
 
@@ -94,6 +97,11 @@ def check_unit(unit, build):
             failures.append(f"{corner} setup slack {setup:g} ps")
         if hold < 0:
             failures.append(f"{corner} hold slack {hold:g} ps")
+        early, _, figure = found["tree"]
+        if float(early) < float(figure):
+            failures.append(
+                f"{corner} clock tree from {early} ps, before its figure of {figure} ps"
+            )
 
     # Wiring, placement figures and DRC, read from the slow corner's log
     base = figures.get("WC") or figures.get("BC")
@@ -130,6 +138,13 @@ def check_unit(unit, build):
         if corner in figures:
             setup, hold = figures[corner]["slack"][1:]
             parts.append(f"{corner} {setup} / {hold} ps,")
+    trees = [
+        f"{corner} {figures[corner]['tree'][0]} to {figures[corner]['tree'][1]}"
+        for corner in CORNERS
+        if corner in figures
+    ]
+    if trees:
+        parts.append(f"tree {', '.join(trees)} ps,")
     parts.append(f"DRC {drc if drc is not None else '?'},")
     parts.append(f"equivalence {equivalence}")
     line = " ".join(parts)

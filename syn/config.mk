@@ -26,8 +26,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Hold repair of wide port paths after the clock tree
+# Hold repair of wide port paths after the clock tree, and a timing mode for
+# each corner before the repair after global routing
 export POST_CTS_TCL = $(PROJECT_HOME)/syn/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PROJECT_HOME)/syn/corner_modes.tcl
 
 # Floorplan
 export CORE_ASPECT_RATIO ?= 1

@@ -43,6 +43,12 @@ proc crossing {name args} {
   }
   set launch [crossing_share launch [dict get $row launch]]
   dict set row launch_time $launch
+  foreach side [dict get $row from] {
+    set unit [lindex $side 0]
+    if {$unit ne "outside" && ![dict exists $::clock_tree_early $unit]} {
+      lappend ::crossing_faults "$name: no clock tree figure for $unit"
+    }
+  }
 
   # Check the row and each capturing end with a wire of its own
   set ends [list [list row [dict get $row wire] [dict get $row capture]]]
@@ -103,6 +109,45 @@ proc crossing_ports {pattern} {
   return [get_ports -quiet $pattern]
 }
 
+# Earliest input of a row at one corner: the earliest clock arrival of the
+# launching units plus the fastest clock-to-output of a register
+proc crossing_input_min {row corner} {
+  set earliest {}
+  foreach side [dict get $row from] {
+    set unit [lindex $side 0]
+    if {$unit eq "outside"} {
+      set time $::outside_input_min
+    } else {
+      set time [expr {[dict get $::clock_tree_early $unit $corner] + \
+        [dict get $::register_output_early $corner]}]
+    }
+    if {$earliest eq "" || $time < $earliest} {
+      set earliest $time
+    }
+  }
+  return $earliest
+}
+
+# Set the minimum input delays of one unit for one corner
+proc crossing_holds {unit corner} {
+  set_input_delay -clock clk -min $::outside_input_min [get_ports rst_ni]
+  dict for {name row} $::crossing_rows {
+    set time [crossing_input_min $row $corner]
+    foreach side [dict get $row to] {
+      if {[lindex $side 0] ne $unit} {
+        continue
+      }
+      set ports {}
+      foreach pattern [lindex $side 1] {
+        set ports [concat $ports [crossing_ports $pattern]]
+      }
+      if {[llength $ports] > 0} {
+        set_input_delay -clock clk -min $time $ports
+      }
+    }
+  }
+}
+
 # Constrain one unit, and stop at a port left in no crossing or in two, at a
 # pattern that names no port and at a row whose shares do not add up
 proc unit_crossings {unit} {
@@ -111,7 +156,7 @@ proc unit_crossings {unit} {
   # Reset assertion is asynchronous and its release is synchronized in the
   # block, so the reset input has no timed path
   set_input_delay -clock clk -max $::register_launch [get_ports rst_ni]
-  set_input_delay -clock clk -min $::input_min [get_ports rst_ni]
+  set_input_delay -clock clk -min $::outside_input_min [get_ports rst_ni]
   set_false_path -from [get_ports rst_ni]
 
   # List the ports to place
@@ -158,7 +203,7 @@ proc unit_crossings {unit} {
         } else {
           set delay [expr {[dict get $row launch_time] + [lindex $side 2]}]
           set_input_delay -clock clk -max $delay $ports
-          set_input_delay -clock clk -min $::input_min $ports
+          set_input_delay -clock clk -min [crossing_input_min $row $::crossing_corner] $ports
         }
       }
     }

@@ -1,8 +1,8 @@
 # Routed unit check at one corner: wiring, setup and hold
 #
 # openroad -exit syn/signoff.tcl, with SIGNOFF_CORNER (WC or BC), RESULTS_DIR,
-# REPORTS_DIR, PLATFORM_DIR, ADDITIONAL_LEFS and that corner's LIB_FILES in the
-# environment.
+# REPORTS_DIR, PLATFORM_DIR, ADDITIONAL_LEFS, KUR_SYN_DIR and that corner's
+# LIB_FILES in the environment.
 # Prints one "signoff:" line a figure and exits 1 when a check fails.
 
 set results $::env(RESULTS_DIR)
@@ -29,6 +29,31 @@ read_spef $results/6_final.spef
 set failures 0
 set block [ord::get_db_block]
 set dbu [$block getDefUnits]
+set unit [$block getName]
+
+# Set this corner's minimum input delays, as the router's hold repair did
+source [file join $::env(KUR_SYN_DIR) crossings.tcl]
+crossing_holds $unit $corner
+
+# Earliest and latest clock arrival at a register or macro, against the
+# figure that the neighbours' minimum input delays assume
+set early {}
+set late {}
+foreach pin [all_registers -clock_pins] {
+  set arrival [get_property $pin arrival_min_rise]
+  if {$early eq "" || $arrival < $early} {
+    set early $arrival
+  }
+  set arrival [get_property $pin arrival_max_rise]
+  if {$late eq "" || $arrival > $late} {
+    set late $arrival
+  }
+}
+set figure [dict get $clock_tree_early $unit $corner]
+puts [format "signoff: clock tree %.2f to %.2f ps, figure %d ps" $early $late $figure]
+if {$early < $figure} {
+  incr failures
+}
 
 # Placed cells without fill, macros, core and die
 set cells 0

@@ -31,10 +31,36 @@ set wire_far 500
 set gate_mux 50
 set gate_reduce 100
 
-# Earliest input at the fast corner: the neighbour's clock tree and its
-# register. Outputs need no hold margin beyond the receiver's own tree.
-set input_min 100
+# Earliest clock arrival at a register or macro clock pin of each unit after
+# layout, at WC and BC, rounded down to 10 ps. The synthesis guide gives the
+# layout that each figure was read from.
+set clock_tree_early {
+  kur_regs        {WC 70 BC 40}
+  kur_job         {WC 70 BC 40}
+  kur_dma         {WC 70 BC 40}
+  kur_context     {WC 70 BC 40}
+  kur_stream      {WC 70 BC 40}
+  kur_prior       {WC 70 BC 40}
+  kur_soft_output {WC 70 BC 40}
+  kur_dispatch    {WC 190 BC 110}
+  kur_trisolve    {WC 190 BC 110}
+  kur_gram_chol   {WC 190 BC 110}
+  kur_mac_array   {WC 190 BC 110}
+  kur_tse         {WC 190 BC 110}
+}
+
+# Fastest clock-to-output of a register (DFFHQNx1 at the smallest slew and
+# load of its tables), rounded down
+set register_output_early {WC 68 BC 32}
+
+# Earliest input at a block port, as kur_top.sdc sets it. Outputs need no
+# hold margin beyond the receiver's own tree.
+set outside_input_min 50
 set output_min 0
+
+# Corner of the minimum input delays that a unit's SDC sets. The router's
+# hold repair and the sign-off set each corner's own (crossing_holds).
+set crossing_corner WC
 
 # Stop the run when a unit's crossings were not applied
 proc require_crossings {} {
