@@ -36,12 +36,12 @@ set gate_reduce 100
 # layout that each figure was read from.
 set clock_tree_early {
   kur_regs        {WC 70 BC 40}
-  kur_job         {WC 70 BC 40}
-  kur_dma         {WC 70 BC 40}
-  kur_context     {WC 70 BC 40}
-  kur_stream      {WC 70 BC 40}
-  kur_prior       {WC 70 BC 40}
-  kur_soft_output {WC 70 BC 40}
+  kur_job         {WC 80 BC 50}
+  kur_dma         {WC 80 BC 50}
+  kur_context     {WC 80 BC 50}
+  kur_stream      {WC 130 BC 70}
+  kur_prior       {WC 140 BC 70}
+  kur_soft_output {WC 170 BC 100}
   kur_dispatch    {WC 190 BC 110}
   kur_trisolve    {WC 190 BC 110}
   kur_gram_chol   {WC 190 BC 110}
