@@ -32,21 +32,22 @@ set gate_mux 50
 set gate_reduce 100
 
 # Earliest clock arrival at a register or macro clock pin of each unit after
-# layout, at WC and BC, rounded down to 10 ps. The synthesis guide gives the
-# layout that each figure was read from.
+# layout, at WC and BC: 85 percent of the arrival read, rounded down to 10 ps.
+# The margin covers the tree's change from one layout to the next, which was
+# 31 ps in the dispatcher. The synthesis guide gives the layouts read.
 set clock_tree_early {
-  kur_regs        {WC 70 BC 40}
-  kur_job         {WC 80 BC 50}
-  kur_dma         {WC 80 BC 50}
-  kur_context     {WC 80 BC 50}
-  kur_stream      {WC 130 BC 70}
-  kur_prior       {WC 140 BC 70}
-  kur_soft_output {WC 170 BC 100}
-  kur_dispatch    {WC 190 BC 110}
-  kur_trisolve    {WC 190 BC 110}
-  kur_gram_chol   {WC 190 BC 110}
-  kur_mac_array   {WC 190 BC 110}
-  kur_tse         {WC 190 BC 110}
+  kur_regs        {WC 60 BC 30}
+  kur_job         {WC 70 BC 40}
+  kur_dma         {WC 70 BC 40}
+  kur_context     {WC 70 BC 40}
+  kur_stream      {WC 110 BC 60}
+  kur_prior       {WC 120 BC 60}
+  kur_soft_output {WC 140 BC 80}
+  kur_dispatch    {WC 140 BC 90}
+  kur_trisolve    {WC 140 BC 90}
+  kur_gram_chol   {WC 140 BC 90}
+  kur_mac_array   {WC 140 BC 90}
+  kur_tse         {WC 140 BC 90}
 }
 
 # Fastest clock-to-output of a register (DFFHQNx1 at the smallest slew and
