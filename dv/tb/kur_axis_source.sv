@@ -9,7 +9,9 @@ module kur_axis_source
     parameter int unsigned DataW = IngressDataW,
     parameter string Name = "source",
     parameter string Port = "s_axis",
-    parameter int unsigned RandomStream = 2
+    parameter int unsigned RandomStream = 2,
+    // The port's TREADY stays low while no job is active (a priori port)
+    parameter bit ReadyNeedsJob = 0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -54,6 +56,12 @@ module kur_axis_source
   int unsigned dropped_beats = 0;
   int unsigned first_cycle_beats = 0;
   int unsigned edges_since_release = 0;
+
+  // Beat offered in the first cycle after a reset, followed to its handshake
+  bit first_cycle_start = 0;
+  bit first_cycle_waiting = 0;
+  longint unsigned first_cycle_offer = 0;
+  int unsigned first_cycle_taken = 0;
 
   function automatic void configure(longint unsigned seed, int unsigned percent);
     random_state = seed_state(seed, RandomStream);
@@ -106,6 +114,15 @@ module kur_axis_source
   function automatic void start(bit at_once = 0);
     started = 1;
     skip_idle = at_once;
+    first_cycle_start = ReadyNeedsJob && at_once && rst_ni && edges_since_release == 0;
+  endfunction
+
+  // Fail a beat from the first cycle after reset that the block never took
+  function automatic void check_first_cycle_taken();
+    if (first_cycle_waiting)
+      check_failed(Name, $sformatf(
+                   "the beat offered in the first cycle after reset at cycle %0d was never taken",
+                   first_cycle_offer));
   endfunction
 
   function automatic bit finished();
@@ -137,6 +154,11 @@ module kur_axis_source
 
     if (!rst_ni) begin
       // Stop with the block; the next stream_start resumes
+      if (first_cycle_waiting)
+        check_failed(Name, $sformatf(
+                     "a reset dropped the beat offered in the first cycle after reset at cycle %0d",
+                     first_cycle_offer));
+      first_cycle_start = 0;
       if (started && !finished()) resets_in_traffic++;
       if (started) skip_after_reset();
       started  = 0;
@@ -146,6 +168,28 @@ module kur_axis_source
     end else begin
       request  = axis_req_o;
       accepted = axis_req_o.tvalid && axis_rsp_i.tready;
+
+      // The block leaves reset on the second edge after the release and has
+      // no job then, so a beat from the first cycle must still be waiting
+      if (first_cycle_waiting && edges_since_release == 1) begin
+        if (accepted)
+          check_failed(Name, $sformatf(
+                       "%s took the beat of the first cycle after reset on the edge that ends the reset",
+                       Port));
+        check_passed();
+      end
+
+      // Follow that beat to its handshake
+      if (first_cycle_waiting && accepted) begin
+        first_cycle_waiting = 0;
+        first_cycle_taken++;
+        note(Name, $sformatf(
+             "beat offered in the first cycle after reset at cycle %0d (TUSER %h) taken after %0d cycles",
+             first_cycle_offer,
+             axis_req_o.tuser,
+             cycle - first_cycle_offer));
+        check_passed();
+      end
 
       // Retire an accepted beat
       if (accepted) begin
@@ -175,7 +219,11 @@ module kur_axis_source
           end else if (!skip_idle && chance(random_state, gap_percent)) begin
             random_idles++;
           end else begin
-            if (edges_since_release == 0) first_cycle_beats++;
+            if (edges_since_release == 0) begin
+              first_cycle_beats++;
+              first_cycle_waiting = first_cycle_start;
+              first_cycle_offer = cycle;
+            end
             skip_idle = 0;
             request.tvalid = 1'b1;
             request.tdata  = items[position].data;
@@ -183,6 +231,16 @@ module kur_axis_source
             request.tuser  = items[position].user;
           end
         end
+      end
+
+      // A start right after the release promises a beat in the first cycle
+      if (first_cycle_start && edges_since_release == 0) begin
+        if (!request.tvalid)
+          check_failed(Name, $sformatf(
+                       "%s: a start at once after reset offered no beat in the first cycle", Port));
+        note(Name, $sformatf("beat offered in the first cycle after reset (TUSER %h)", request.tuser));
+        check_passed();
+        first_cycle_start = 0;
       end
 
       axis_req_o <= request;

@@ -248,7 +248,8 @@ module kur_tb;
       .DataW(PriorDataW),
       .Name("prior source"),
       .Port("s_axis_prior"),
-      .RandomStream(5)
+      .RandomStream(5),
+      .ReadyNeedsJob(1)
   ) prior_source (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -767,8 +768,8 @@ module kur_tb;
     $display("cover: prior beats %0d of %0d, idles %0d, stalls %0d, start markers %0d",
              prior_source.beats_sent, prior_source.total_beats, prior_source.random_idles,
              prior_source.stalls, prior_source.start_markers);
-    $display("cover: prior beats offered in the first cycle after reset %0d",
-             prior_source.first_cycle_beats);
+    $display("cover: prior beats offered in the first cycle after reset %0d, taken %0d",
+             prior_source.first_cycle_beats, prior_source.first_cycle_taken);
     $display("cover: egress beats %0d, frames %0d, error beats %0d, partial keep %0d, any %0d",
              sink.beats_seen, sink.frames, sink.error_beats, sink.partial_keeps, sink.any_beats);
     $display("cover: egress stalls %0d, interrupts %0d, resets %0d", sink.stalls, irq_edges,
@@ -815,6 +816,7 @@ module kur_tb;
     check_rates();
     report_slot_hold();
     check_waiting_starts();
+    prior_source.check_first_cycle_taken();
     if (!source.finished())
       note("source", $sformatf(
            "%0d of %0d ingress beats were not taken",

@@ -102,10 +102,10 @@ module kur_tb_stub_top
   logic loop_prior;
   logic prior_ready_q;
 
-  // Planted faults 11 and 12 raise the prior tready in reset and in the
-  // first cycle after it
+  // Planted faults 11 to 13 raise the prior tready in reset, in the first
+  // cycle after it and up to the edge on which the block leaves it
   assign s_axis_prior_rsp_o.tready = prior_ready_q || (fault == 11 && !rst_ni) ||
-      (fault == 12 && rst_ni && !reset_sync[0]);
+      (fault == 12 && rst_ni && !reset_sync[0]) || (fault == 13 && reset_sync[0] && !reset_sync[1]);
 
   assign irq_o = (fault == 9 && !rst_ni) || (active && status[0]);
 

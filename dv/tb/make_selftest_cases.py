@@ -344,13 +344,38 @@ def fail_prior_parse(root):
     case.write(root)
 
 
+def fail_prior_first_gap(root):
+    case = Case("fail_prior_first_gap", 29)
+    case.notes.append("Must fail: a start at once after reset whose next item is a gap, so no beat "
+                      "comes in the first cycle.")
+    case.prior_frame(0x23, 4)
+    case.prior.append("reset")
+    case.egress.append("reset")
+    case.prior.append("gap 5")
+    case.prior_frame(0x24, 4)
+    case.script += [f"write {LOOP_SELECT:03x} 00000001", "prior_start", "wait_prior 4 5000",
+                    "reset 3", "prior_start at_once", "wait 30", "end"]
+    case.write(root)
+
+
+def fail_prior_first_untaken(root):
+    case = Case("fail_prior_first_untaken", 30)
+    case.notes.append("Must fail: the beat offered in the first cycle after reset is never taken, "
+                      "because the loop select register stays clear.")
+    case.prior_frame(0x24, 4)
+    case.egress = []
+    case.script += ["reset 3", "prior_start at_once", "wait 30", "check_prior 0", "end"]
+    case.write(root)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--out", default="build/tb/selftest")
     root = parser.parse_args().out
     for make in (basic, errors, reset, wildcard, frames, prior, prior_reset, fail_data, fail_memory,
                  fail_watchdog, fail_drain, fail_rate, fail_parse, fail_frame_code, fail_frame_short,
-                 fail_prior_data, fail_prior_count, fail_prior_parse):
+                 fail_prior_data, fail_prior_count, fail_prior_parse, fail_prior_first_gap,
+                 fail_prior_first_untaken):
         make(root)
         print(f"wrote {os.path.join(root, make.__name__)}")
 

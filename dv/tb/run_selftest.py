@@ -28,6 +28,8 @@ BAD = {
     "fail_prior_data": "[sink]",
     "fail_prior_count": "[prior source]",
     "fail_prior_parse": "[prior source]",
+    "fail_prior_first_gap": ("[prior source]", "offered no beat in the first cycle"),
+    "fail_prior_first_untaken": ("[prior source]", "was never taken"),
 }
 # Planted faults of the stand-in block: case, checker and message that must catch each
 FAULTS = {
@@ -43,6 +45,7 @@ FAULTS = {
     10: ("basic", "[tb]", "the run stopped before the end command"),
     11: ("basic", "[prior source]", "s_axis_prior tready is 1 while rst_ni is low"),
     12: ("prior_reset", "[prior source]", "s_axis_prior tready is 1 in the first cycle after reset"),
+    13: ("prior_reset", "[prior source]", "took the beat of the first cycle after reset on the edge"),
 }
 # The stand-in's own wait states, refused once the master is told to expect none
 WAIT_STATE_RUN = ("basic", "[apb]", "wait state on")
@@ -95,7 +98,8 @@ def main():
                                                  "+verilator+rand+reset+2",
                                                  f"+verilator+seed+{seed}"], None))
     for name, source in BAD.items():
-        runs.append((name, [f"+case={build / 'cases' / name}"], (source, "")))
+        expected = source if isinstance(source, tuple) else (source, "")
+        runs.append((name, [f"+case={build / 'cases' / name}"], expected))
     for fault, (case, source, text) in FAULTS.items():
         runs.append((f"fault{fault}", [f"+case={build / 'cases' / case}",
                                        f"+stub_fault={fault}"], (source, text)))
