@@ -123,7 +123,7 @@ layout, and `tools/README.rst` lists the tools behind each step.
 | CI run time, `.ci/run` on a clean clone with an empty HOME | at most 70 minutes on two cores (`taskset -c 0,1`), about 30 on eight | two cores, with the closure of the a priori mode: 3,341 s (elab 1, test 2,408, coverage 139, mutants 793, with formal 766 and lint 327 beside them; 148 passed, 0 failed), on a revision that differs from this one in documents and layout settings only | `.ci/run` |
 | whole block at the ASAP7 slow corner, 3.0 ns, with the a priori mode | no negative slack | 4,735,166 cells (the twelve engines 3,921,240, the a priori unit 10,519); worst setup slack -16 ps by the layout estimate, on registers that drive unit ports against port times set by synthesis (Gram and Cholesky unit `row_o`), after two attempts (see known issues); -557 ps by netlist timing, all ten worst paths inside the Gram and Cholesky unit, which is pessimistic. Before the a priori mode: 3,743,832 cells, +11 ps | `make synth` |
 | unit layouts, WC and BC corners, 3.0 ns, one engine and every other unit at full size, each against the crossing budgets of `syn/crossings.tcl` | every net routed, no DRC, no negative slack, routed netlist equal to RTL | 11 of 12 units pass every check, among them the seven other units whose RTL the a priori mode changed (`kur_prior`, `kur_dispatch` at the second attempt, `kur_soft_output`, `kur_job`, `kur_stream`, `kur_context`, `kur_gram_chol`); the engine (379,348 cells) misses setup at WC by 65.3 ps after two attempts and its equivalence check ended undecided (see known issues), with every net routed and no DRC; worst passing WC setup slack +8.6 ps (`kur_gram_chol`), worst hold slack +8.3 ps (`kur_prior`, BC); the MAC array, solver, DMA and register units are those of release 1.0, whose RTL is unchanged; figures and the revision of each layout in `syn/README.rst` | `make pnr` (`make pnr-<unit>`) |
-| block netlist with two engines, from random state: `ul_smoke` (one plain job), `prior_reset_first_beat` (an a priori start marker offered in the first cycle after a reset, then two a priori jobs) and `prior_smoke` (two a priori jobs, extrinsic and posterior output) | egress bit-exact | 33 of 33 and 66 of 66 checks with the engine's registered result port, egress bit-exact, the first-cycle beat not taken on the edge that ends the reset and taken 87 cycles after it was offered; `prior_smoke` 34 of 34 on the RTL before that change | `make gate-top GATE_SIZE=reduced GATE_CASE=<case>` |
+| block netlist with two engines, from random state: `ul_smoke` (one plain job), `prior_reset_first_beat` (an a priori start marker offered in the first cycle after a reset, then two a priori jobs) and `prior_smoke` (two a priori jobs, extrinsic and posterior output) | egress bit-exact | 33 of 33, 66 of 66 and 34 of 34 checks with the engine's registered result port, egress bit-exact, the first-cycle beat not taken on the edge that ends the reset and taken 87 cycles after it was offered | `make gate-top GATE_SIZE=reduced GATE_CASE=<case>` |
 | block netlist from unknown state, full size and with two engines | every control output known after reset, the a priori port's tready among them | 792 of 792 checks on each (11 control outputs in 72 cycles); 594 of 792 fail on each with the reset held off, the a priori tready in 72 of 72 cycles | `make gate-reset`, `make gate-reset GATE_SIZE=reduced` |
 
 In the accuracy runs an LLR of 0 carries no sign, so the hard-decision
@@ -154,8 +154,8 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   timing (ideal clock, wires from the area) the Gram and Cholesky unit
   shows paths of -557 ps.
 - Gate-level simulation of a top-level case runs on a netlist of the block
-  with two engines (`make synth-reduced`). A case took 12.2 to 12.5 GB and
-  13 to 16 minutes on its 1.46-million-cell netlist, and at the ratio seen
+  with two engines (`make synth-reduced`). A case took 12.2 to 12.7 GB and
+  12 to 16 minutes on its 1.46-million-cell netlist, and at the ratio seen
   in the reset check the full netlist would need about 30 GB, more than the
   23 GB machine has. The reset check from unknown state ran on the full
   netlist as well, but not again since the engine's result port was
