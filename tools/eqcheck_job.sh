@@ -1,13 +1,16 @@
 #!/bin/bash
-# Job file for eqcheck of one routed unit
+# Job file for eqcheck of one routed unit or one part of it
 #
-# tools/eqcheck_job.sh UNIT LIB... > eq.yaml
-# The job runs in the unit's synthesis folder, with its inputs in in/.
-# EQCHECK_THREADS and EQCHECK_BUDGET_S (wall seconds) override 4 and 1800.
+# tools/eqcheck_job.sh TOP LIB... > eq.yaml
+# The job runs in the unit's synthesis folder, or in the part's folder, with
+# its inputs in in/. EQCHECK_THREADS and EQCHECK_BUDGET_S (wall seconds)
+# override 4 and 1800. EQCHECK_HINTS names the hints folder (in/st by
+# default); set it empty for a part, whose netlist the stages do not hold.
 set -euo pipefail
 
 unit=$1
 shift
+hints=${EQCHECK_HINTS-in/st}
 
 echo "input_paths:"
 echo "  - ['in/ref.v', 'in/ref.v.boxes']"
@@ -23,7 +26,9 @@ echo "mode: replace"
 echo "golden_x: free"
 echo "coarse_cells: true"
 echo "clock: ['clk_i']"
-echo "hints: ['in/st']"
+if [ -n "$hints" ]; then
+  echo "hints: ['$hints']"
+fi
 echo "report_json: eq_report.json"
 echo "log_file: eq.log"
 echo "budget_wall_s: ${EQCHECK_BUDGET_S:-1800}"

@@ -29,12 +29,17 @@ CELL_MODELS := $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) \
 unit_sdc = $(firstword $(wildcard syn/$(1)/$(1).sdc) syn/kur_top.sdc)
 export KUR_SYN_DIR := $(PD_ROOT)/syn
 
+# Modules that a unit keeps as parts, from its layout settings, and those of
+# them that stay inside the top part of its equivalence check
+unit_parts = $(strip $(shell sed -n 's/^export SYNTH_KEEP_MODULES *= *//p' syn/$(1)/config.mk 2>/dev/null))
+unit_inline = $(strip $(shell sed -n 's/^EQUIVALENCE_IN_TOP *= *//p' syn/$(1)/config.mk 2>/dev/null))
+
 unit_dir = $(PD_BUILD)/unit/$(1)
 flow_dir = $(PD_BUILD)/pnr/$(1)
 flow_results = $(PD_BUILD)/pnr/$(1)/results/asap7/$(1)/base
 flow_reports = $(PD_BUILD)/pnr/$(1)/reports/asap7/$(1)/base
 
-PNR_TARGETS := $(foreach step,pnr flow signoff eqcheck,$(addprefix $(step)-,$(PNR_UNITS)))
+PNR_TARGETS := $(foreach step,pnr flow signoff eqcheck eqcheck-synth,$(addprefix $(step)-,$(PNR_UNITS)))
 .PHONY: pnr synth-units $(addprefix synth-,$(SYNTH_UNITS)) $(PNR_TARGETS) \
 	$(addprefix gate-,$(GATE_UNITS))
 
@@ -62,13 +67,39 @@ $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 	@echo "synth: $*"
 	rm -rf $(call unit_dir,$*)
 	mkdir -p $(call unit_dir,$*)
+	SYNTH_KEEP= SYNTH_KEEP_IN_PLACE="$(call unit_parts,$*)" \
 	gatesyn tools/synth_unit.tcl $* $(TOP_LIST) $(call unit_sdc,$*) \
 		$(call unit_dir,$*) $(PD_THREADS) $(SLOW_LIBS) \
 		> $(call unit_dir,$*)/synth.log 2>&1 || \
 		{ tail -n 20 $(call unit_dir,$*)/synth.log; exit 1; }
 	$(call sdc_check,$(call unit_dir,$*)/synth.log)
 	@grep -h "FLOW-040" $(call unit_dir,$*)/synth.log
+	@grep -h "FLOW-066" $(call unit_dir,$*)/synth.log || true
 	@cat $(call unit_dir,$*)/wns.txt
+	$(if $(call unit_parts,$*),$(call part_references,$*))
+
+# References of a unit's parts: each kept module alone, and the top with the
+# other parts as black boxes. A part that takes a type parameter cannot be a
+# box (SV-037), so it stays inside the top part and is proved alone as well.
+# $(1) unit
+define part_references
+	@echo "synth: references of the parts of $(1)"
+	for part in $(call unit_parts,$(1)); do \
+		mkdir -p $(call unit_dir,$(1))/parts/$$part/in; \
+		gatesyn ref --top $$part --lib "$(SLOW_LIBS)" -D KUR_RAM_MACROS -D SYNTHESIS \
+			--findings $(call unit_dir,$(1))/parts/$$part/in/ref.found \
+			-o $(call unit_dir,$(1))/parts/$$part/in/ref.v -f $(TOP_LIST) \
+			> $(call unit_dir,$(1))/parts/$$part/ref.log 2>&1 || \
+			{ tail -n 5 $(call unit_dir,$(1))/parts/$$part/ref.log; exit 1; }; \
+	done
+	mkdir -p $(call unit_dir,$(1))/parts/$(1)/in
+	gatesyn ref --top $(1) --lib "$(SLOW_LIBS)" -D KUR_RAM_MACROS -D SYNTHESIS \
+		--blackbox "$(filter-out $(call unit_inline,$(1)),$(call unit_parts,$(1)))" \
+		--findings $(call unit_dir,$(1))/parts/$(1)/in/ref.found \
+		-o $(call unit_dir,$(1))/parts/$(1)/in/ref.v -f $(TOP_LIST) \
+		> $(call unit_dir,$(1))/parts/$(1)/ref.log 2>&1 || \
+		{ tail -n 5 $(call unit_dir,$(1))/parts/$(1)/ref.log; exit 1; }
+endef
 
 # Layout under the stock flow
 $(addprefix flow-,$(PNR_UNITS)): flow-%: synth-%
@@ -79,6 +110,7 @@ $(addprefix flow-,$(PNR_UNITS)): flow-%: synth-%
 		DESIGN_CONFIG=$(PD_ROOT)/syn/$*/config.mk \
 		WORK_HOME=$(abspath $(call flow_dir,$*)) \
 		OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(PD_THREADS) \
+		$(if $(call unit_parts,$*),PNR_KEEP_MODULES=1) \
 		SYNTH_NETLIST_FILES=$(abspath $(call unit_dir,$*)/$*.v) \
 		> $(call flow_dir,$*).log 2>&1 || \
 		{ tail -n 30 $(call flow_dir,$*).log; exit 1; }
@@ -103,21 +135,64 @@ $(addprefix signoff-,$(PNR_UNITS)): signoff-%: flow-%
 	exit $$failed
 
 # Equivalence of the routed netlist and the RTL; only exit 0 proves it, and
-# the result goes to equivalence.txt for the report check
+# the result goes to equivalence.txt for the report check. A unit with parts
+# is proved part by part, one line a part.
 $(addprefix eqcheck-,$(PNR_UNITS)): eqcheck-%: flow-%
 	@echo "eqcheck: $*"
-	cp $(call flow_results,$*)/6_final.v $(call unit_dir,$*)/in/net.v
-	tools/eqcheck_job.sh $* $(SLOW_LIBS) > $(call unit_dir,$*)/eq.yaml
-	cd $(call unit_dir,$*) && eqcheck --config eq.yaml > eq.out 2>&1; \
+	$(call $(if $(call unit_parts,$*),prove_parts,prove_flat),$*,$(call flow_results,$*)/6_final.v,$(call flow_dir,$*)/equivalence.txt)
+
+# The same on the synthesized netlist, with the result in the synthesis folder
+$(addprefix eqcheck-synth-,$(PNR_UNITS)): eqcheck-synth-%:
+	@echo "eqcheck: synthesized $*"
+	$(call $(if $(call unit_parts,$*),prove_parts,prove_flat),$*,$(call unit_dir,$*)/$*.v,$(call unit_dir,$*)/equivalence.txt)
+
+# One job for the whole unit
+# $(1) unit, $(2) netlist, $(3) result file
+define prove_flat
+	cp $(2) $(call unit_dir,$(1))/in/net.v
+	tools/eqcheck_job.sh $(1) $(SLOW_LIBS) > $(call unit_dir,$(1))/eq.yaml
+	cd $(call unit_dir,$(1)) && eqcheck --config eq.yaml > eq.out 2>&1; \
 		status=$$?; grep "Verdict" eq.out; \
 		case $$status in \
 			0) result=proved ;; \
 			2) result=undecided ;; \
 			*) result=failed ;; \
 		esac; \
-		echo "equivalence: $$result (exit $$status)" \
-			> $(abspath $(call flow_dir,$*))/equivalence.txt; \
+		echo "equivalence: $$result (exit $$status)" > $(abspath $(3)); \
 		exit $$status
+endef
+
+# One job a part, each on its own modules of the netlist: a kept module alone,
+# or the top with the parts that stay inside it. The first line of the result
+# names every part, so that a part left without a verdict fails the check.
+# $(1) unit, $(2) netlist, $(3) result file
+define prove_parts
+	echo "equivalence parts: $(call unit_parts,$(1)) $(1)" > $(3)
+	status=0; \
+	for part in $(call unit_parts,$(1)) $(1); do \
+		dir=$(call unit_dir,$(1))/parts/$$part; \
+		modules=" $$part "; \
+		test $$part = $(1) && modules=" $(1) $(call unit_inline,$(1)) "; \
+		awk -v modules="$$modules" \
+			'/^module /{name = $$2; sub(/\(.*/, "", name); \
+				inside = index(modules, " " name " ") > 0} \
+			inside {print} /^endmodule/ {inside = 0}' \
+			$(2) > $$dir/in/net.v; \
+		EQCHECK_HINTS= tools/eqcheck_job.sh $$part $(SLOW_LIBS) > $$dir/eq.yaml; \
+		echo "eqcheck: part $$part ($$(grep -c '^module' $$dir/in/net.v) modules)"; \
+		(cd $$dir && eqcheck --config eq.yaml > eq.out 2>&1); \
+		code=$$?; grep "Verdict" $$dir/eq.out; \
+		case $$code in \
+			0) result=proved ;; \
+			2) result=undecided ;; \
+			*) result=failed ;; \
+		esac; \
+		test $$code -eq 0 || status=1; \
+		echo "equivalence $$part: $$result (exit $$code)" >> $(3); \
+	done; \
+	cat $(3); \
+	exit $$status
+endef
 
 # Synthesized and routed netlists from unknown state in four-state simulation
 $(addprefix gate-,$(GATE_UNITS)): gate-%: flow-%

@@ -4,7 +4,9 @@
 # OUT_DIR gets TOP.v, the reports, the register record (registers.txt), and
 # in/ref.v with in/st for eqcheck.
 # SYNTH_KEEP names modules built once with their ports (the engine, for the
-# whole block); SYNTH_NO_REFERENCE=1 skips the reference and the stages.
+# whole block); SYNTH_KEEP_IN_PLACE names modules kept with their ports and
+# built where they stand (the engine's parts, for a unit run);
+# SYNTH_NO_REFERENCE=1 skips the reference and the stages.
 
 lassign $argv top file_list sdc out_dir threads
 set libs [lrange $argv 5 end]
@@ -36,6 +38,9 @@ set_design_rules -same_polarity
 set_reset_inputs rst_ni
 if {[info exists ::env(SYNTH_KEEP)] && $::env(SYNTH_KEEP) ne ""} {
   set_keep_hierarchy -ports {*}$::env(SYNTH_KEEP)
+}
+if {[info exists ::env(SYNTH_KEEP_IN_PLACE)] && $::env(SYNTH_KEEP_IN_PLACE) ne ""} {
+  set_keep_hierarchy -in_place {*}$::env(SYNTH_KEEP_IN_PLACE)
 }
 
 read_rtl -top $top -define KUR_RAM_MACROS -define SYNTHESIS [list_sources $file_list]
