@@ -9,3 +9,13 @@ export CORE_UTILIZATION = 40
 # inputs (start_i, start_valid_i, res_ready_i) with hold buffers that the
 # routed layout does not need at either corner, and they cost WC setup.
 export SKIP_INCREMENTAL_REPAIR = 1
+
+# Keep the five parts as modules with their ports through synthesis and
+# layout, so that the equivalence check proves them one at a time
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_KEEP_MODULES = kur_tse_ctx kur_tse_step kur_tse_cancel kur_tse_update kur_tse_record
+export OPENROAD_HIERARCHICAL = 1
+
+# Parts proved inside the top part as well as alone, because they take type
+# parameters and cannot stand as black boxes in the top's reference
+EQUIVALENCE_IN_TOP = kur_tse_step kur_tse_record
