@@ -67,13 +67,26 @@ def count_drc(path):
 
 
 def read_equivalence(path):
+    """One verdict for the unit, or one a part under a line that names the parts."""
     if not path.is_file():
         raise CheckError("equivalence result missing")
-    text = path.read_text().strip()
-    match = re.fullmatch(r"equivalence: (proved|failed|undecided)( .*)?", text)
+    lines = path.read_text().strip().splitlines()
+    match = re.fullmatch(r"equivalence: (proved|failed|undecided)( .*)?", lines[0] if lines else "")
+    if match and len(lines) == 1:
+        return match.group(1)
+    match = re.fullmatch(r"equivalence parts: (\S+( \S+)*)", lines[0] if lines else "")
     if not match:
-        raise CheckError(f"equivalence result unparsed: '{text}'")
-    return match.group(1)
+        raise CheckError(f"equivalence result unparsed: '{lines[0] if lines else ''}'")
+    verdicts = {name: "missing" for name in match.group(1).split()}
+    for line in lines[1:]:
+        match = re.fullmatch(r"equivalence (\S+): (proved|failed|undecided) \(exit \d+\)", line)
+        if not match or match.group(1) not in verdicts:
+            raise CheckError(f"equivalence result unparsed: '{line}'")
+        verdicts[match.group(1)] = match.group(2)
+    open_parts = [f"{name} {verdict}" for name, verdict in verdicts.items() if verdict != "proved"]
+    if open_parts:
+        return "not proved (" + ", ".join(open_parts) + ")"
+    return "proved"
 
 
 def check_unit(unit, build):
