@@ -110,7 +110,7 @@ $(addprefix flow-,$(PNR_UNITS)): flow-%: synth-%
 		DESIGN_CONFIG=$(PD_ROOT)/syn/$*/config.mk \
 		WORK_HOME=$(abspath $(call flow_dir,$*)) \
 		OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(PD_THREADS) \
-		$(if $(call unit_parts,$*),PNR_KEEP_MODULES=1) \
+		$(if $(call unit_parts,$*),POST_SYNTH_TCL=$(PD_ROOT)/tools/keep_modules.tcl) \
 		SYNTH_NETLIST_FILES=$(abspath $(call unit_dir,$*)/$*.v) \
 		> $(call flow_dir,$*).log 2>&1 || \
 		{ tail -n 30 $(call flow_dir,$*).log; exit 1; }
