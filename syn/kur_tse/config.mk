@@ -5,11 +5,6 @@ include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
 
 export CORE_UTILIZATION = 40
 
-# Leave out the repair after global routing. Its estimate padded the far
-# inputs (start_i, start_valid_i, res_ready_i) with hold buffers that the
-# routed layout does not need at either corner, and they cost WC setup.
-export SKIP_INCREMENTAL_REPAIR = 1
-
 # Keep the five parts as modules with their ports through synthesis and
 # layout, so that the equivalence check proves them one at a time
 export SYNTH_HIERARCHICAL = 1
