@@ -167,9 +167,9 @@ endef
 # names every part, so that a part left without a verdict fails the check.
 # $(1) unit, $(2) netlist, $(3) result file
 define prove_parts
-	echo "equivalence parts: $(call unit_parts,$(1)) $(1)" > $(3)
+	echo "equivalence parts: $(1) $(call unit_parts,$(1))" > $(3)
 	status=0; \
-	for part in $(call unit_parts,$(1)) $(1); do \
+	for part in $(1) $(call unit_parts,$(1)); do \
 		dir=$(call unit_dir,$(1))/parts/$$part; \
 		modules=" $$part "; \
 		test $$part = $(1) && modules=" $(1) $(call unit_inline,$(1)) "; \
