@@ -5,10 +5,17 @@ include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
 
 export CORE_UTILIZATION = 40
 
+# Leave out the repair after global routing. Its estimate adds hold buffers
+# on start_i that cost WC setup. Repair hold with a 10 ps margin after the
+# clock tree instead, because the macro data pins in u_ctx lost 8 to 9 ps of
+# BC hold between that estimate and the routed layout.
+export SKIP_INCREMENTAL_REPAIR = 1
+export HOLD_SLACK_MARGIN = 10
+
 # Keep the five parts as modules with their ports through synthesis and
 # layout, so that the equivalence check proves them one at a time
 export SYNTH_HIERARCHICAL = 1
-export SYNTH_KEEP_MODULES = kur_tse_ctx kur_tse_step kur_tse_cancel kur_tse_update kur_tse_record
+export SYNTH_KEEP_MODULES = kur_tse_ctx kur_tse_step kur_tse_record kur_tse_cancel kur_tse_update
 export OPENROAD_HIERARCHICAL = 1
 
 # Parts proved inside the top part as well as alone, because they take type
