@@ -425,6 +425,7 @@ base and limit below 16 and nodes below 32. Its tasks are:
 
 The safety and progress tasks are bounded at 16 cycles and the covers at
 13, which reaches the first reuse of every slot and the credit it carries.
-You run them with ``make formal``, and the unbounded proof of the safety
-properties with ``make formal-induction``. The test plan
+You run them with ``make formal``. ``make formal-induction`` proves the
+safety properties without a bound, and then the two progress bounds from
+every reachable state with prompt engines and egress. The test plan
 (``verification.rst``, Formal proofs) gives each task's depth and time.

@@ -326,6 +326,10 @@ run.
    * - result path stall
      - the soft-output unit sees valid or the dispatcher sees ready in a
        closed cycle
+   * - first-cycle a priori beat (after ``prior_start at_once``)
+     - the source offers no beat in the first cycle after the reset, the
+       block takes the beat at the edge that ends the reset, or a reset or
+       the end of the run comes before the block takes it
 
 The models check the block's side of each port with concurrent assertions
 (sampled at the rising edge, disabled in reset) and with a per-cycle check
@@ -565,6 +569,19 @@ contain and where each item is checked.
        after the reset bit-exact, also from random state in the four-state
        simulator (``sim4_random_start_prior_reset_mid_traffic``, and
        ``sim4_x_start_prior_errors`` from unknown state)
+   * - a priori beat in the first cycle after reset
+       (``prior_reset_first_beat``)
+     - a reset while a small a priori job's whole frame waits in the FIFO;
+       the next job's start marker beat is offered from the first rising
+       edge with ``rst_ni`` high, then two small a priori jobs (QPSK
+       extrinsic, 16-QAM posterior)
+     - the beat not taken at the edge that ends the reset and taken later
+       as the first beat of the next frame, a reset or the end of the run
+       before it is taken an error; egress and completions bit-exact, also
+       from random state in the four-state simulator
+       (``sim4_random_start_prior_reset_first_beat``) and on the two-engine
+       netlist (``make gate-top GATE_SIZE=reduced
+       GATE_CASE=prior_reset_first_beat``)
    * - a priori stream timing (``prior_ahead_128``, ``prior_stalled``)
      - the a priori stream 3000 cycles ahead of the samples; the a priori
        stream 4000 cycles late and stalled for 5000 cycles inside a
@@ -666,15 +683,18 @@ cases, each also from three random initial states. Two of them drive the a
 priori port: one opens it only after an ingress frame has passed, with
 ``check_prior 0`` before and the exact count after, and one resets in the
 middle of an a priori frame and offers the next frame from the first cycle
-after reset. Eleven cases must fail (a wrong data byte, a wrong memory bit,
-the watchdog, a missing beat, a rate limit, a bad command, a frame closed
-with the wrong code or too early, a wrong a priori byte, a wrong a priori
-beat count and an a priori line of the wrong width), and twelve planted
+after reset. Thirteen cases must fail (a wrong data byte, a wrong memory
+bit, the watchdog, a missing beat, a rate limit, a bad command, a frame
+closed with the wrong code or too early, a wrong a priori byte, a wrong a
+priori beat count, an a priori line of the wrong width, a first-cycle a
+priori start with a gap before its beat and a first-cycle beat that is never
+taken), and thirteen planted
 protocol faults must be caught (payload changed under a stall, a write burst
 across 4 KB, ``pready`` in reset, a misplaced WLAST, egress TVALID in reset,
 AR, AW and W changed before their ready, ``irq_o`` in reset, an assertion of
-the block, and the a priori TREADY in reset and in the first cycle after
-it). One more run refuses the stand-in's APB wait states. Each failing run
+the block, the a priori TREADY in reset and in the first cycle after it,
+and the a priori TREADY high up to the edge that ends the reset). One more
+run refuses the stand-in's APB wait states. Each failing run
 must end with a non-zero exit code and the error of the checker that should
 catch it. The run takes about 30 s.
 
