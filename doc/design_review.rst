@@ -8,7 +8,7 @@ or run that covers it. Each test named is in ``dv/tests/regression.list``.
 Rows 13 to 17 came from a second reading of the plan, and row 18 was found in
 the unit constraints after release 1.0. Rows 19 to 27 came from the review of
 the plan for a priori LLRs, and rows 28 and 29 were found while that mode was
-specified.
+specified. Row 30 was found in the engine's layout after release 1.1.
 
 .. list-table::
    :header-rows: 1
@@ -291,3 +291,28 @@ specified.
        and the detection chapter says what that costs.
      - ``unit_tse_prior`` (extreme weights), ``model_prior_check`` and the
        floating-point checks of ``model_selftest_full``
+   * - 30
+     - The engine, laid out against its crossings, misses WC setup on
+       ``res_o``: the beat leaves the result FIFO's read multiplexer and the
+       beat multiplexer behind the clock tree, and ``res_ready_i`` arrives
+       late into the FIFO's count and pointers. Inputs that go straight into
+       registers (``start_i``) carry hundreds of picoseconds of hold buffers,
+       because the minimum input delay of 100 ps stands for no clock tree.
+       The flat netlist of some 380,000 cells is too large for an equivalence
+       proof to be decided.
+     - serious
+     - The result port leaves an output register, and the ready drives only
+       the enables of that register and a skid register, with no added
+       cycle into an empty path (:doc:`detection`, Engine structure). The
+       minimum input delay of every crossing is the launching unit's
+       earliest clock arrival plus the fastest clock-to-output at each
+       corner, read by both sides (``syn/README.rst``, Unit constraints).
+       The engine keeps five parts as modules through synthesis and layout,
+       and each part is proved alone. Not closed: the engine still misses
+       WC setup by 43.2 ps on ``start_i`` behind hold buffers and BC hold by
+       5.0 ps, and four of its six parts are not proved (README, Known
+       issues).
+     - ``unit_tse`` (output stage assertions, wait cases),
+       ``top_corner_result_fifo_full``, the rate and slot-hold runs,
+       ``make pnr-kur_tse`` and the layouts of the other units
+       (``syn/README.rst``, Layout)
