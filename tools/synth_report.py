@@ -18,6 +18,11 @@ SUBMODULES = re.compile(r"^\s+\d+\s+-\s+submodules$")
 TOTAL = re.compile(r"^\s+(\d+)\s+([\d.]+) cells$")
 ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+), from (\S+)$")
 WORST = re.compile(r"^wns (-?[\d.]+)$")
+BORDERS_UNKNOWN = "the slack of paths across borders of modules is not known"
+MODULE = re.compile(r"^Module (\S+): period ")
+ESTIMATE_PATH = re.compile(
+    r"^Path from (\S+) to (\S+): starts at (-?[\d.]+), arrives at (-?[\d.]+), "
+    r"is needed at (-?[\d.]+), slack (-?[\d.]+)$")
 CONSTANT = re.compile(r"^constant [01]\b")
 REGISTER = re.compile(r"^(ASYNC_)?DFF|^DHL|^DLL")
 MACRO = "fakeregfile_128x64"
@@ -48,6 +53,7 @@ def parse_result(log):
     if not latest:
         raise ReportError("no latest path (FLOW-046) in the synthesis log")
     return {
+        "borders_known": BORDERS_UNKNOWN not in match.string[match.end():].split("\n")[0],
         "cells": int(cells),
         "registers": int(registers),
         "area": float(area),
@@ -112,6 +118,29 @@ def totals(modules, name):
     return cells, registers, macros
 
 
+def estimate_misses(text):
+    """Paths that the estimate report lists with negative slack, by module."""
+    misses = {}
+    module = None
+    for line in text.splitlines():
+        header = MODULE.match(line)
+        if header:
+            module = header.group(1)
+            continue
+        if not line.startswith("Path from "):
+            continue
+        path = ESTIMATE_PATH.match(line)
+        if not path or module is None:
+            raise ReportError(f"estimate.txt: cannot read line {line!r}")
+        start, end, _, arrival, needed, slack = path.groups()
+        if float(slack) < 0:
+            misses.setdefault(module, []).append(
+                (float(slack), start, end, float(arrival), float(needed)))
+    if not misses and module is None:
+        raise ReportError("estimate.txt: no module section")
+    return misses
+
+
 def constant_bits(text):
     """Register bits that synthesis removed as constants, by unit."""
     by_unit = {}
@@ -139,6 +168,7 @@ def main():
         worst_text = read(args.folder, "wns.txt")
         endpoints_text = read(args.folder, "paths_end.txt")
         constants = constant_bits(read(args.folder, "registers.txt"))
+        misses = estimate_misses(read(args.folder, "estimate.txt"))
     except ReportError as error:
         print(f"synth: FAIL, {error}")
         return 1
@@ -154,6 +184,9 @@ def main():
           f"area {result['area']:,.0f} um2, clock {result['period']} ps")
     print(f"synth: worst setup slack {result['slack']:+.0f} ps by the layout estimate, "
           f"from {result['from']} to {result['to']}")
+    if not result["borders_known"]:
+        print("synth: the estimate timed each kept unit alone against the times that synthesis "
+              "set at its ports; paths across unit borders were not timed by it")
     print(f"synth: worst negative setup slack {float(worst.group(1)):+.0f} ps by netlist timing "
           "(ideal clock, wires from the area, no buffer trees)")
 
@@ -164,6 +197,15 @@ def main():
         end, slack, start = match.groups()
         print(f"  {float(slack):>+10.0f}  {unit_of(start):<18}  {unit_of(end):<18}  "
               f"{start} -> {end}")
+
+    # Misses of the estimate, by module; the report lists four paths of each kind
+    if misses:
+        print("synth: paths that miss by the layout estimate (estimate.txt), worst of each module")
+        print(f"  {'module':<18} {'listed':>6}  {'slack (ps)':>10}  {'arrives':>8}  {'needed':>8}  path")
+        for module, paths in sorted(misses.items(), key=lambda item: min(item[1])):
+            slack, start, end, arrival, needed = min(paths)
+            print(f"  {module:<18} {len(paths):>6}  {slack:>+10.1f}  {arrival:>8.1f}  "
+                  f"{needed:>8.1f}  {start} -> {end}")
 
     # Cells by unit
     print("synth: cells by unit")
