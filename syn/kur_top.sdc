@@ -3,7 +3,7 @@
 source [file join $::env(KUR_SYN_DIR) unit_ports.tcl]
 
 set input_max $outside_share
-set input_min 50
+set input_min $outside_input_min
 set output_max $outside_share
 set output_min 50
 
