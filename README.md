@@ -128,8 +128,8 @@ step.
 | proofs of the dispatcher, ledger and reorder buffer (4-entry buffer, 2 engines), with plain and a priori jobs (FIFO head, pop, hand-off of la and a_max, slot-store write) | pass | safety and progress pass bounded at 16 cycles and every cover is reached within 12 (`make formal`, 219 s on a loaded machine, 187 s without the a priori part, and 692 s at a load average of 21 to 33 for the last run, whose safety task took as long as the previous harness's run beside it); safety proved unbounded by k-induction, and the hand-off and release bounds (6 and 5 cycles) proved by k-induction at depth 8 from every reachable state of the prompt environment (`make formal-induction`, 462 s at a load average of about 20: 441 s safety, 20 s progress) | `make formal`, `make formal-induction` |
 | one-line RTL faults | every row killed, proved or one of two waivers | 32 killed, 10 proved, 2 waived, 2 removed, none open (14 rows on the a priori lines: 10 killed, two of them after checks were added to the a priori unit bench and the engine bench, and 4 proved, one of them on a wrapper that limits the path index to the values its parent drives); the proof method caught 7 of 7 control faults | `make mutants` |
 | CI run time, `.ci/run` on a clean clone with an empty HOME | at most 45 minutes on two cores (`taskset -c 0,1`), about 30 on eight | not run on this revision; its steps, run one at a time with `JOBS=2` on the busy 8-core machine, took 5,090 s of processor time (test 2,994, mutants 1,506, formal 283, coverage 241, lint 64, elab 2), so at least 42.4 minutes on two cores and an estimated 43.6 as `.ci/run` overlaps them (`doc/verification.rst`, Regression); before the accuracy cases were cut, a two-core run took 3,341 s | `.ci/run`, steps by `make` |
-| whole block at the ASAP7 slow corner, 3.0 ns, with the a priori mode | no negative slack | 4,735,166 cells (the twelve engines 3,921,240, the a priori unit 10,519); worst setup slack -16 ps by the layout estimate, on registers that drive unit ports against port times set by synthesis (Gram and Cholesky unit `row_o`), after two attempts (see known issues); -557 ps by netlist timing, all ten worst paths inside the Gram and Cholesky unit, which is pessimistic. Before the a priori mode: 3,743,832 cells, +11 ps | `make synth` |
-| unit layouts, WC and BC corners, 3.0 ns, one engine and every other unit at full size, each against the crossing budgets of `syn/crossings.tcl` | every net routed, no DRC, no negative slack, routed netlist equal to RTL | 11 of 12 units pass every check, among them the seven other units whose RTL the a priori mode changed (`kur_prior`, `kur_dispatch` at the second attempt, `kur_soft_output`, `kur_job`, `kur_stream`, `kur_context`, `kur_gram_chol`); the engine (379,348 cells) misses setup at WC by 65.3 ps after two attempts and its equivalence check ended undecided (see known issues), with every net routed and no DRC; worst passing WC setup slack +8.6 ps (`kur_gram_chol`), worst hold slack +8.3 ps (`kur_prior`, BC); the MAC array, solver, DMA and register units are those of release 1.0, whose RTL is unchanged; figures and the revision of each layout in `syn/README.rst` | `make pnr` (`make pnr-<unit>`) |
+| whole block at the ASAP7 slow corner, 3.0 ns, with the a priori mode | no negative slack | 4,735,166 cells (the twelve engines 3,921,240, the a priori unit 10,519); worst setup slack -16 ps by the layout estimate, on registers that drive unit ports against port times that synthesis sets itself (Gram and Cholesky unit `row_o`), so the target fails (see known issues); every path through the ports of the misses met the clock by 421.9 ps or more in a timing of the same netlist across the unit borders, run by hand without wires, and both ends of each met its crossing row in the unit layouts (`syn/README.rst`, Whole block); -557 ps by netlist timing inside the Gram and Cholesky unit, which is pessimistic. Before the a priori mode: 3,743,832 cells, +11 ps | `make synth` |
+| unit layouts, WC and BC corners, 3.0 ns, one engine and every other unit at full size, each against the crossing budgets of `syn/crossings.tcl`, with minimum input delays from the launching unit's clock tree at each corner | every net routed, no DRC, no negative slack, routed netlist equal to RTL | 11 of 12 units pass every check, all laid out again with the per-corner minimum input delays: `kur_dispatch` (93,296 cells, WC 78.5 / 21.0 ps), `kur_soft_output`, `kur_context`, `kur_job`, `kur_stream`, `kur_prior`, `kur_dma`, `kur_regs`, the solver `kur_trisolve` (first layout with its moved solution crossing, 309.3 / 59.1 ps), `kur_gram_chol` (13.5 / 52.4 ps) and `kur_mac_array` (435,384 cells, 43.0 / 53.4 ps); worst passing WC setup slack +13.5 ps (`kur_gram_chol`), worst hold slack +7.1 ps (`kur_context`, BC). The engine with the registered result port (408,444 cells, five parts kept as modules) misses setup at WC by 43.2 ps and hold at BC by 5.0 ps after two attempts, with every net routed and no DRC, and its routed netlist is proved in two of its six parts (see known issues). Figures and revisions in `syn/README.rst`, Layout | `make pnr` (`make pnr-<unit>`) |
 | block netlist with two engines, from random state: `ul_smoke` (one plain job), `prior_reset_first_beat` (an a priori start marker offered in the first cycle after a reset, then two a priori jobs) and `prior_smoke` (two a priori jobs, extrinsic and posterior output) | egress bit-exact | 33 of 33, 66 of 66 and 34 of 34 checks with the engine's registered result port, egress bit-exact, the first-cycle beat not taken on the edge that ends the reset and taken 87 cycles after it was offered | `make gate-top GATE_SIZE=reduced GATE_CASE=<case>` |
 | block netlist from unknown state, full size and with two engines | every control output known after reset, the a priori port's tready among them | 792 of 792 checks on each (11 control outputs in 72 cycles); 594 of 792 fail on each with the reset held off, the a priori tready in 72 of 72 cycles | `make gate-reset`, `make gate-reset GATE_SIZE=reduced` |
 
@@ -150,18 +150,18 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   rate from 2.158 to 2.159 cycles a vector. At 8 layers it is 435 against
   450.56. The rates stay within their targets,
   and no result depends on the hold, because caps depend only on the data.
-- `make synth` misses 3.0 ns by 16 ps by the layout estimate, after two
-  attempts: the job unit's code no longer waits for its tie compare on the
-  loop through the stream unit's egress commit (from -40 ps), and synthesis
-  was tried with a higher effort, a speed goal and units built in place
-  (best -15.4 ps with the speed goal, not adopted). The misses are
-  registers that drive unit ports (`row_o` of the Gram and Cholesky unit,
-  `release_ctx_o`, `res_o`, `err_o`) against port times that synthesis sets
-  itself. Above 4 million cells synthesis no longer times the assembled
-  block, so paths across unit borders are timed only by the unit layouts
-  against the crossing budgets (`syn/README.rst`, Whole block). By netlist
-  timing (ideal clock, wires from the area) the Gram and Cholesky unit
-  shows paths of -557 ps.
+- `make synth` misses 3.0 ns by 16 ps by the layout estimate and fails,
+  after two attempts in an earlier release (a job unit change from -40 ps,
+  and a higher effort, a speed goal and units built in place, best
+  -15.4 ps). The misses are registers that drive unit ports (`row_o` of the
+  Gram and Cholesky unit, `release_ctx_o`, `res_o`, `err_o`) against port
+  times that synthesis sets itself, and above 4 million cells synthesis no
+  longer times the paths across unit borders. Those paths met the clock by
+  421.9 ps or more in a timing of the same netlist by hand (ideal clock, no
+  wires), which has no make target, and each end met its crossing row in the
+  unit layouts. No run times the wires between units. By netlist timing
+  (ideal clock, wires from the area) the Gram and Cholesky unit shows paths
+  of -557 ps.
 - Gate-level simulation of a top-level case runs on a netlist of the block
   with two engines (`make synth-reduced`). A case took 12.2 to 12.7 GB and
   12 to 16 minutes on its 1.46-million-cell netlist, and at the ratio seen
@@ -189,22 +189,34 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   its reason, from the register record. Some bits of the Gram and Cholesky
   unit (among them the unused register of its constant program) and the top
   bit of the engine's clip distance could be narrowed and have not been.
-- The engine misses setup at WC by 65.3 ps when laid out against the
-  crossing budgets (`make pnr-kur_tse`), after two attempts on the a priori
-  RTL: the settings of release 1.0 (-78.3 ps, on `start_i` into the
-  hand-off register, behind some 460 ps of hold buffers that neither corner
-  needs), then no hold repair after global routing and 40 percent
-  utilization (-65.3 ps, now on `res_o` from the result FIFO's read
-  multiplexer). In both runs the equivalence check of the routed netlist
-  ended undecided (wall budgets of 1,800 and 2,700 s), so the engine's
-  routed netlist is not proved equal to its RTL. Registering the result
-  port on both sides and a minimum input delay that stands for the
-  launching unit's clock tree are the candidate fixes (`syn/README.rst`,
-  Layout). Before the a priori mode the engine missed by 66.8 ps against
-  the crossing budgets and was proved equal. The result port is now
-  registered on both sides (`rtl/kur_tse_record.sv`), and the two result
-  crossings give the engine a register launch and an enable capture; the
-  layout figures here are of the RTL before that change.
+- The engine misses its layout after two attempts with the registered
+  result port and the per-corner minimum input delays (`make pnr-kur_tse`):
+  -120.7 ps at WC with the hold repair after global routing, then -43.2 ps
+  at WC and -5.0 ps of hold at BC without it and with a hold margin of
+  10 ps. Every net is routed and there is no DRC. The setup miss is on
+  `start_i` and `start_valid_i` into the hand-off register behind hold
+  buffers: the engine's tree reaches its registers 148 to 240 ps after the
+  edge at BC, while the dispatcher's earliest clock arrival, which sets the
+  minimum input delay, is 90 ps. `res_o` is no longer among the worst paths.
+  The hold miss is at the write data pins of the context macros. Not tried:
+  a minimum input delay from the launching registers of each row rather
+  than the unit's earliest sink, a hold margin for the macro pins alone, and
+  a split of the hand-off crossing towards the engine. The engine was laid
+  out with the clock tree figures of the first per-corner definition, which
+  were lowered since.
+- The engine's routed netlist is proved equal to its RTL in two of its six
+  parts (`kur_tse_step`, `kur_tse_record`). The other four are refused,
+  because the router removes the drivers of part outputs that no other part
+  reads. On the synthesized netlist the top part (with the large parts as
+  black boxes) and `kur_tse_ctx` are proved too, while `kur_tse_cancel` and
+  `kur_tse_update` end undecided at budgets of 600 to 1,200 s with every
+  setting tried (`syn/README.rst`, Known issues).
+- The solver, the Gram and Cholesky unit and the MAC array were laid out
+  with the first clock tree figures (190 and 110 ps for the large units),
+  which were lowered to 140 and 90 ps by later layouts of the dispatcher.
+  Their sign-off was not run again against the lower figures, and their BC
+  hold slack (17.5, 19.5 and 28.0 ps) may not cover up to 20 ps less
+  minimum input delay at BC.
 - Searches with no cap at 4-layer 16-QAM and 3 dB run at about 73 cycles a
   vector against 13.6 from the engines' node rate alone. No rate is
   specified for uncapped searches. The likely cause, not measured, is the
@@ -224,12 +236,10 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   invariant that ties its record of written slots to the reorder buffer's
   done flags.
 - The dispatcher is laid out at 16 percent utilization, because its a
-  priori ports bring it to 9,652 pins, and the solution crossing gives it
-  100 ps of the solver's share. The solver was not laid out again with
-  that split; its layout of release 1.0 met every WC path with 257.5 ps or
-  more, so it keeps at least 157.5 ps. The MAC array and the solver now
-  carry unused port bits of the job and broadcast structs and were not laid
-  out again.
+  priori ports bring it to 9,652 pins. Its hold repair still adds some
+  27,700 buffers, because its clock tree reaches its sinks between 169 and
+  498 ps at WC while the figure for its inputs takes the earliest sink of
+  each launching unit.
 - The dispatcher bench (`unit_dispatch`) always offers the a priori FIFO
   head in time, so a dispatcher that handed off an a priori vector without
   waiting for its head would pass it; only `make formal` catches that. Each
@@ -286,6 +296,7 @@ bit-identical. The measured results above name the make target behind each
 figure, and none of the known issues is a data corruption or a hang. The
 release misses two figures of the requirements after two attempts each,
 both listed in the known issues: the whole-block synthesis by 16 ps by the
-layout estimate, and the engine's layout by 65.3 ps at WC, whose routed
-netlist is also not proved equal to its RTL. Not run for the release: the
-top-level case on the full-size netlist.
+layout estimate, on port times that synthesis sets itself, and the engine's
+layout by 43.2 ps at WC and 5.0 ps of hold at BC, whose routed netlist is
+proved equal to its RTL in two of its six parts only. Not run for the
+release: the top-level case on the full-size netlist.
