@@ -211,12 +211,6 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   black boxes) and `kur_tse_ctx` are proved too, while `kur_tse_cancel` and
   `kur_tse_update` end undecided at budgets of 600 to 1,200 s with every
   setting tried (`syn/README.rst`, Known issues).
-- The solver, the Gram and Cholesky unit and the MAC array were laid out
-  with the first clock tree figures (190 and 110 ps for the large units),
-  which were lowered to 140 and 90 ps by later layouts of the dispatcher.
-  Their sign-off was not run again against the lower figures, and their BC
-  hold slack (17.5, 19.5 and 28.0 ps) may not cover up to 20 ps less
-  minimum input delay at BC.
 - Searches with no cap at 4-layer 16-QAM and 3 dB run at about 73 cycles a
   vector against 13.6 from the engines' node rate alone. No rate is
   specified for uncapped searches. The likely cause, not measured, is the
