@@ -130,7 +130,6 @@ proc crossing_input_min {row corner} {
 
 # Set the minimum input delays of one unit for one corner
 proc crossing_holds {unit corner} {
-  set_input_delay -clock clk -min $::outside_input_min [get_ports rst_ni]
   dict for {name row} $::crossing_rows {
     set time [crossing_input_min $row $corner]
     foreach side [dict get $row to] {
@@ -153,18 +152,12 @@ proc crossing_holds {unit corner} {
 proc unit_crossings {unit} {
   create_clock -name clk -period $::clock_period [get_ports clk_i]
 
-  # Reset assertion is asynchronous and its release is synchronized in the
-  # block, so the reset input has no timed path
-  set_input_delay -clock clk -max $::register_launch [get_ports rst_ni]
-  set_input_delay -clock clk -min $::outside_input_min [get_ports rst_ni]
-  set_false_path -from [get_ports rst_ni]
-
   # List the ports to place
   set faults $::crossing_faults
   set rows {}
   foreach port [concat [all_inputs] [all_outputs]] {
     set port_name [get_full_name $port]
-    if {$port_name ni {clk_i rst_ni}} {
+    if {$port_name ne "clk_i"} {
       dict set rows $port_name {}
     }
   }
@@ -241,7 +234,26 @@ proc unit_crossings {unit} {
 # shares of unit_ports.tcl, or "outside" for the share beyond the block ports. A -to end
 # that lies nearer than the row's wire gives its own wire and capture share.
 # -select names the row that steers the top-level gates of this one and the
-# wire to those gates.
+# wire to those gates. kur_top stands for a register of the top level.
+
+# Synchronized reset. Its assertion is asynchronous, but its release leaves
+# the last register of kur_reset_sync in the top level on a clock edge, so it
+# is timed for recovery and removal at every reset register of a unit. The
+# engines lie across the floorplan.
+crossing reset_release -wire far -launch register -capture 1900 \
+  -from {kur_top {}} \
+  -to {kur_tse rst_ni} \
+  -to {kur_regs rst_ni near 2250} \
+  -to {kur_job rst_ni near 2250} \
+  -to {kur_dma rst_ni near 2250} \
+  -to {kur_context rst_ni near 2250} \
+  -to {kur_stream rst_ni near 2250} \
+  -to {kur_prior rst_ni near 2250} \
+  -to {kur_soft_output rst_ni near 2250} \
+  -to {kur_dispatch rst_ni near 2250} \
+  -to {kur_trisolve rst_ni near 2250} \
+  -to {kur_gram_chol rst_ni near 2250} \
+  -to {kur_mac_array rst_ni near 2250}
 
 # Block ports
 crossing apb_request -wire near -launch outside -capture 1950 \

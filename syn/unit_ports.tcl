@@ -34,8 +34,12 @@ set gate_reduce 100
 # Earliest clock arrival at a register or macro clock pin of each unit after
 # layout, at WC and BC: 85 percent of the arrival read, rounded down to 10 ps.
 # The margin covers the tree's change from one layout to the next, which was
-# 31 ps in the dispatcher. The synthesis guide gives the layouts read.
+# 31 ps in the dispatcher. The synthesis guide gives the layouts read. The
+# top level's own register, the last stage of the reset synchronizer, is taken
+# to be clocked at the edge that reaches the unit clock ports, the earliest
+# that the shares allow.
 set clock_tree_early {
+  kur_top         {WC 0 BC 0}
   kur_regs        {WC 60 BC 30}
   kur_job         {WC 70 BC 40}
   kur_dma         {WC 70 BC 40}
