@@ -1,6 +1,7 @@
 # Crossings between units (times in ps)
 
 source [file join $::env(KUR_SYN_DIR) unit_ports.tcl]
+source [file join $::env(KUR_SYN_DIR) macro_corners.tcl]
 
 set crossing_rows {}
 set crossing_faults {}
@@ -222,6 +223,7 @@ proc unit_crossings {unit} {
   if {[llength $faults] > 0} {
     error "port budgets of $unit:\n  [join $faults "\n  "]"
   }
+  macro_corner $::crossing_corner
   set ::crossings_applied $unit
 }
 

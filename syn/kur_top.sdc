@@ -1,6 +1,7 @@
 # kur_top timing constraints (times in ps)
 
 source [file join $::env(KUR_SYN_DIR) unit_ports.tcl]
+source [file join $::env(KUR_SYN_DIR) macro_corners.tcl]
 
 set input_max $outside_share
 set input_min $outside_input_min
@@ -21,3 +22,6 @@ set_output_delay -clock clk -min $output_min [all_outputs]
 set_input_delay -clock clk -max $input_max [get_ports rst_ni]
 set_input_delay -clock clk -min $input_min [get_ports rst_ni]
 set_false_path -from [get_ports rst_ni]
+
+# Scale the macro arcs to the slow corner of synthesis
+macro_corner WC
