@@ -524,10 +524,14 @@ crossing solution_ready -wire near -launch 1200 -capture 1650 \
 # result beat leaves a register, and its result ready drives only the enables
 # of the output stage. The dispatcher forms eng_res_ready_o from eng_res_i by
 # logic (about 850 ps), which the two result rows leave 900 ps for.
-crossing engine_start_valid -wire far -launch 2150 -capture enable \
+# The engine's tree starts well after the dispatcher's earliest launch, so
+# its hand-off register sits behind some 500 ps of hold buffers at WC. The
+# two start rows therefore give the engine 100 ps beyond the register and
+# enable shares, taken from the dispatcher's launch.
+crossing engine_start_valid -wire far -launch 2050 -capture 450 \
   -from {kur_dispatch start_valid_o*} \
   -to {kur_tse start_valid_i}
-crossing engine_start -wire far -launch 2400 -capture register \
+crossing engine_start -wire far -launch 2300 -capture 200 \
   -from {kur_dispatch start_o*} \
   -to {kur_tse start_i*}
 crossing engine_ready -wire far -launch large_register -capture 1750 \
