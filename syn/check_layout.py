@@ -17,6 +17,10 @@ PATTERNS = {
     "slack": re.compile(
         r"^signoff: corner (\w+) setup slack (-?[\d.]+) ps, hold slack (-?[\d.]+) ps$"
     ),
+    "reset": re.compile(
+        r"^signoff: corner (\w+) recovery slack (-?[\d.]+|none) ps, removal slack (-?[\d.]+|none) ps, "
+        r"reset pins (\d+), untimed (\d+)$"
+    ),
     "tree": re.compile(
         r"^signoff: clock tree (-?[\d.]+) to (-?[\d.]+) ps, figure (\d+) ps$"
     ),
@@ -46,8 +50,9 @@ def read_signoff(path, corner):
     missing = [name for name in PATTERNS if name not in found]
     if missing:
         raise CheckError(f"{path.name}: no {', '.join(missing)} figure")
-    if found["slack"][0] != corner:
-        raise CheckError(f"{path.name}: corner {found['slack'][0]}, expected {corner}")
+    for name in ("slack", "reset"):
+        if found[name][0] != corner:
+            raise CheckError(f"{path.name}: corner {found[name][0]}, expected {corner}")
     return found
 
 
@@ -110,6 +115,16 @@ def check_unit(unit, build):
             failures.append(f"{corner} setup slack {setup:g} ps")
         if hold < 0:
             failures.append(f"{corner} hold slack {hold:g} ps")
+        _, recovery, removal, pins, untimed = found["reset"]
+        for check, slack in (("recovery", recovery), ("removal", removal)):
+            if slack == "none":
+                failures.append(f"{corner} no {check} path")
+            elif float(slack) < 0:
+                failures.append(f"{corner} {check} slack {float(slack):g} ps")
+        if int(pins) == 0:
+            failures.append(f"{corner} no reset pin driven by logic")
+        if int(untimed):
+            failures.append(f"{corner} {untimed} reset pins without recovery or removal check")
         early, _, figure = found["tree"]
         if float(early) < float(figure):
             failures.append(
@@ -150,7 +165,8 @@ def check_unit(unit, build):
     for corner in CORNERS:
         if corner in figures:
             setup, hold = figures[corner]["slack"][1:]
-            parts.append(f"{corner} {setup} / {hold} ps,")
+            recovery, removal = figures[corner]["reset"][1:3]
+            parts.append(f"{corner} {setup} / {hold} ps, reset {recovery} / {removal} ps,")
     trees = [
         f"{corner} {figures[corner]['tree'][0]} to {figures[corner]['tree'][1]}"
         for corner in CORNERS

@@ -18,13 +18,15 @@ proc corner_modes {} {
   read_sdc -mode WC $sdc_file
   read_sdc -mode BC $sdc_file
 
-  # Set each corner's minimum input delays
+  # Set each corner's minimum input delays and macro derates
   uplevel #0 [list source [file join $::env(KUR_SYN_DIR) crossings.tcl]]
   set_mode BC
   crossing_holds $unit BC
+  macro_corner BC
   define_scene BC -mode BC -liberty $::env(BC_LIB_FILES)
   set_mode WC
   crossing_holds $unit WC
+  macro_corner WC
   puts "corner_modes: $unit timed in modes [lmap mode [get_modes] {get_name $mode}],\
     scenes [lmap scene [get_scenes] {get_name $scene}]"
 }

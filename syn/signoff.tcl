@@ -1,4 +1,4 @@
-# Routed unit check at one corner: wiring, setup and hold
+# Routed unit check at one corner: wiring, setup, hold, recovery and removal
 #
 # openroad -exit syn/signoff.tcl, with SIGNOFF_CORNER (WC or BC), RESULTS_DIR,
 # REPORTS_DIR, PLATFORM_DIR, ADDITIONAL_LEFS, KUR_SYN_DIR and that corner's
@@ -31,9 +31,11 @@ set block [ord::get_db_block]
 set dbu [$block getDefUnits]
 set unit [$block getName]
 
-# Set this corner's minimum input delays, as the router's hold repair did
+# Set this corner's minimum input delays and macro derates, as the router's
+# hold repair did
 source [file join $::env(KUR_SYN_DIR) crossings.tcl]
 crossing_holds $unit $corner
+macro_corner $corner
 
 # Earliest and latest clock arrival at a register or macro, against the
 # figure that the neighbours' minimum input delays assume
@@ -129,6 +131,61 @@ if {$setup < 0 || $hold < 0} {
 }
 report_checks -path_delay max -format end -group_path_count 5
 report_checks -path_delay min -format end -group_path_count 5
+
+# Count the reset pins driven by logic, and those of them with no recovery
+# or removal check. A pin of a tie cell holds no release.
+set reset_pins {}
+set untimed 0
+set drivers {}
+foreach pin [all_registers -async_pins] {
+  set net [get_full_name [get_nets -of_objects $pin]]
+  if {![dict exists $drivers $net]} {
+    set driver [get_pins -quiet -of_objects [get_nets $net] -filter "direction == output"]
+    set tied [expr {$driver ne "" && \
+      [string match "TIE*" [get_property [get_cells -of_objects $driver] ref_name]]}]
+    dict set drivers $net $tied
+  }
+  if {[dict get $drivers $net]} {
+    continue
+  }
+  lappend reset_pins $pin
+  foreach slack [list [get_property $pin slack_max] [get_property $pin slack_min]] {
+    if {[string match -nocase "*inf*" $slack]} {
+      incr untimed
+      break
+    }
+  }
+}
+
+# Worst recovery and removal slack; a unit with no timed release fails
+set reset_slacks {}
+foreach delay {max min} {
+  set paths {}
+  if {[llength $reset_pins] > 0} {
+    set paths [find_timing_paths -to $reset_pins -path_delay $delay \
+      -group_path_count 1 -sort_by_slack]
+  }
+  if {[llength $paths] == 0} {
+    lappend reset_slacks none
+    incr failures
+    continue
+  }
+  set slack [get_property [lindex $paths 0] slack]
+  lappend reset_slacks [format "%.2f" $slack]
+  if {$slack < 0} {
+    incr failures
+  }
+}
+lassign $reset_slacks recovery removal
+puts "signoff: corner $corner recovery slack $recovery ps, removal slack $removal ps,\
+  reset pins [llength $reset_pins], untimed $untimed"
+if {[llength $reset_pins] == 0 || $untimed != 0} {
+  incr failures
+}
+if {[llength $reset_pins] > 0} {
+  report_checks -to $reset_pins -path_delay max -format end -group_path_count 5
+  report_checks -to $reset_pins -path_delay min -format end -group_path_count 5
+}
 
 puts "signoff: [expr {$failures == 0 ? "pass" : "FAIL"}] ($failures failed checks)"
 exit [expr {$failures == 0 ? 0 : 1}]
