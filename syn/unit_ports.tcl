@@ -45,7 +45,7 @@ set clock_tree_early {
   kur_dma         {WC 70 BC 40}
   kur_context     {WC 70 BC 40}
   kur_stream      {WC 110 BC 60}
-  kur_prior       {WC 120 BC 60}
+  kur_prior       {WC 90 BC 60}
   kur_soft_output {WC 60 BC 40}
   kur_dispatch    {WC 140 BC 90}
   kur_trisolve    {WC 140 BC 90}
