@@ -36,6 +36,7 @@ module kur_context
     input  h_rd_req_t                      bank_h_rd_i,
     output logic                           bank_h_data_valid_o,
     output logic         [      HRowW-1:0] bank_h_data_o,
+    input  logic                           bank_idle_i,
     output logic                           chol_start_valid_o,
     input  logic                           chol_start_ready_i,
     output logic         [       CtxW-1:0] chol_start_ctx_o,
@@ -399,10 +400,12 @@ module kur_context
   // ---------------------------------------------------------------------------
 
   // A channel still due for allocation keeps preprocessing busy, so a job does
-  // not close before the channel at its stop has been fetched
+  // not close before the channel at its stop has been fetched. The bank loader's
+  // work counts as well, because a channel published just before the stop fell
+  // is still loaded.
   always_comb begin
-    idle_o = !fetch_busy_q && !gram_h_data_valid_o && !bank_h_data_valid_o && !err_valid_o &&
-             !bcast_valid_o && !(alloc_due && !job_start_i);
+    idle_o = !fetch_busy_q && !gram_h_data_valid_o && !bank_h_data_valid_o && bank_idle_i &&
+             !err_valid_o && !bcast_valid_o && !(alloc_due && !job_start_i);
     for (int ctx = 0; ctx < NumContexts; ctx++) begin
       if ((state_q[ctx] == CtxFetched) || (state_q[ctx] == CtxFactorizing)) begin
         idle_o = 1'b0;

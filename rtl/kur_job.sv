@@ -732,6 +732,10 @@ module kur_job
 
   assert property (vector_out |-> vectors_emitted_i == emitted_last_q + 1'b1)
   else $error("kur_job: emitted count moved by other than one");
+
+  // Nothing of a job runs once its close condition has held
+  assert property (job_state_q != JobRun |-> preproc_idle_i && detect_idle_i)
+  else $error("kur_job: preprocessing or detection busy after the close");
 `endif
 
 endmodule

@@ -20,6 +20,7 @@ module kur_mac_bank
     input  logic      [    MaxLayers-1:0][Phases-1:0]               map_live_i,
     input  logic                                                    publish_i,
     input  logic      [         CtxW-1:0]                           publish_ctx_i,
+    output logic                                                    load_idle_o,
     output logic                                                    h_rd_valid_o,
     input  logic                                                    h_rd_ready_i,
     output h_rd_req_t                                               h_rd_o,
@@ -97,6 +98,11 @@ module kur_mac_bank
     load_take = '0;
     load_take[next_ctx_q] = load_start;
   end
+
+  // Report busy while a publication can start its load, so that a job does not
+  // close with a load to come. A publication that waits for a full bank is left
+  // to the next job start, because only an issue frees a bank.
+  assign load_idle_o  = !load_busy_q && !load_start;
 
   assign h_rd_valid_o = load_busy_q && (req_row_q < antennas_i);
   assign h_rd_o.ctx   = load_ctx_q;

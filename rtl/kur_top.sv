@@ -281,6 +281,7 @@ module kur_top
   h_rd_req_t bank_h_rd;
   logic bank_h_data_valid;
   logic [HRowW-1:0] bank_h_data;
+  logic bank_idle;
 
   logic chol_start_valid;
   logic chol_start_ready;
@@ -330,6 +331,7 @@ module kur_top
       .bank_h_rd_i(bank_h_rd),
       .bank_h_data_valid_o(bank_h_data_valid),
       .bank_h_data_o(bank_h_data),
+      .bank_idle_i(bank_idle),
       .chol_start_valid_o(chol_start_valid),
       .chol_start_ready_i(chol_start_ready),
       .chol_start_ctx_o(chol_start_ctx),
@@ -423,6 +425,7 @@ module kur_top
       .h_rd_o(bank_h_rd),
       .h_data_valid_i(bank_h_data_valid),
       .h_data_i(bank_h_data),
+      .load_idle_o(bank_idle),
       .vec_valid_i(mac_vec_valid),
       .vec_ready_o(mac_vec_ready),
       .vec_i(vec_beat),

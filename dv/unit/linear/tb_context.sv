@@ -37,6 +37,7 @@ module tb_context;
   h_rd_req_t bank_rd;
   logic bank_data_valid;
   logic [HRowW-1:0] bank_data;
+  logic bank_idle;
   logic start_valid;
   logic start_ready;
   logic [CtxW-1:0] start_ctx;
@@ -81,6 +82,7 @@ module tb_context;
       .bank_h_rd_i(bank_rd),
       .bank_h_data_valid_o(bank_data_valid),
       .bank_h_data_o(bank_data),
+      .bank_idle_i(bank_idle),
       .chol_start_valid_o(start_valid),
       .chol_start_ready_i(start_ready),
       .chol_start_ctx_o(start_ctx),
@@ -257,11 +259,14 @@ module tb_context;
   end
 
   // Bank reader: keeps asking for rows of context 0 to collide with the
-  // factorization reads; its data is only counted
+  // factorization reads; its data is only counted. Its busy flag is random,
+  // and the store must never show idle while the flag is low.
   int bank_reads;
   int references;
+  int idle_with_bank_busy;
   always @(posedge clk) begin
     if (rst_n && bank_data_valid) bank_reads++;
+    if (rst_n && idle && !bank_idle) idle_with_bank_busy++;
     if (rst_n) references <= references + int'(admit_valid) - int'(release_valid);
   end
 
@@ -363,10 +368,11 @@ module tb_context;
       started[channel]  = 0;
       admitted[channel] = 0;
     end
-    err_count  = 0;
+    err_count = 0;
     mismatches = 0;
     bank_reads = 0;
     references = 0;
+    idle_with_bank_busy = 0;
     @(negedge clk);
     job_start = 1'b1;
     @(negedge clk);
@@ -384,6 +390,7 @@ module tb_context;
         bank_rd_valid = ($urandom_range(3) == 0);
         bank_rd.ctx   = '0;
         bank_rd.row   = AntennaW'($urandom_range(antennas - 1));
+        bank_idle     = !bank_rd_valid && ($urandom_range(3) != 0);
         @(negedge clk);
       end
     join_none
@@ -397,6 +404,7 @@ module tb_context;
     while (!(idle && references == 0) && cycle - start < TimeoutCycles) @(negedge clk);
     disable fork;
     bank_rd_valid = 1'b0;
+    bank_idle = 1'b1;
     gram_rd_valid = 1'b0;
     beat_valid = 1'b0;
     job_active = 1'b0;
@@ -445,6 +453,7 @@ module tb_context;
     check(err_count == ((read_error >= 0 && read_error * group < stop) ? 1 : 0), {
           name, " channel read error raised once"});
     check(idle && references == 0, {name, " idle with no reference left"});
+    check(idle_with_bank_busy == 0, {name, " never idle while the bank loader is busy"});
   endtask
 
   initial begin
@@ -459,6 +468,7 @@ module tb_context;
     gram_rd = '0;
     bank_rd_valid = 1'b0;
     bank_rd = '0;
+    bank_idle = 1'b1;
     start_ready = 1'b0;
     row_valid = 1'b0;
     row = '0;

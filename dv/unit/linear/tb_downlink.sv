@@ -41,6 +41,7 @@ module tb_downlink;
   logic [CtxW-1:0] release_ctx;
   logic sat_valid;
   logic [5:0] sat_count;
+  logic load_idle;
   logic mac_vec_ready;
   logic bvec_valid;
   bvec_t bvec;
@@ -80,6 +81,7 @@ module tb_downlink;
       .h_rd_o(h_rd),
       .h_data_valid_i(h_data_valid),
       .h_data_i(h_data),
+      .load_idle_o(load_idle),
       .vec_valid_i(1'b0),
       .vec_ready_o(mac_vec_ready),
       .vec_i('0),
@@ -340,6 +342,7 @@ module tb_downlink;
     check(sat_seen == channels * group && sat_errors == 0 && sat_total == expected_sat, {
           name, " saturation counts"});
     check(release_errors == 0, {name, " context releases"});
+    check(load_idle, {name, " weight loader idle after the last vector"});
     if (check_evm) begin
       check(evm_db <= EvmLimitDb, {name, " EVM against the floating-point precoder"});
     end

@@ -46,6 +46,7 @@ module tb_linear;
   logic [CtxW-1:0] release_ctx;
   logic sat_valid;
   logic [5:0] sat_count;
+  logic load_idle;
 
   kur_mac_array u_mac_array (
       .clk_i(clk),
@@ -59,6 +60,7 @@ module tb_linear;
       .h_rd_o(h_rd),
       .h_data_valid_i(h_data_valid),
       .h_data_i(h_data),
+      .load_idle_o(load_idle),
       .vec_valid_i(vec_valid),
       .vec_ready_o(vec_ready),
       .vec_i(vec),
@@ -311,6 +313,7 @@ module tb_linear;
         name, layers, antennas, vectors_in, b_seen, z_seen, b_errors, z_errors);
     check(b_seen == channels * group && b_errors == 0, {name, " matched filter"});
     check(z_seen == channels * group && z_errors == 0, {name, " forward substitution"});
+    check(load_idle, {name, " weight loader idle after the last vector"});
     if (rate) begin
       check_rate(name, real'(vector_cycles(layers, antennas)) + 0.01);
     end
