@@ -457,6 +457,11 @@ crossing bank_read_ready -wire near -launch 1800 -capture 1050 \
 crossing bank_data -wire near -launch register -capture 2250 \
   -from {kur_context {bank_h_data_valid_o bank_h_data_o*}} \
   -to {kur_mac_array {h_data_valid_i h_data_i*}}
+# The loader's idle flag is a few gates behind its registers, and the context
+# store passes it into its own idle flag for the job unit
+crossing bank_idle -wire near -launch 1100 -capture 1750 \
+  -from {kur_mac_array load_idle_o} \
+  -to {kur_context bank_idle_i}
 crossing cholesky_start -wire near -launch 1100 -capture 1750 \
   -from {kur_context {chol_start_valid_o chol_start_first_o*}} \
   -to {kur_gram_chol {start_valid_i start_first_i*}}
