@@ -195,8 +195,9 @@ The H store is one 128 by 256-bit array, row ``32 * ctx + a``. Its read port
 serves the Gram and Cholesky unit and the MAC array bank loader, the two
 alternating when both request. Read data returns one cycle after the grant
 with a valid for the requester. ``idle_o`` is high when no fetch is
-outstanding, no channel waits to start or is being factorized and no read
-is in flight.
+outstanding, no channel waits to start or is being factorized, no read is in
+flight and the MAC array reports its bank loader idle (``bank_idle_i``). The
+job unit closes a job only while ``idle_o`` is high.
 
 MAC array
 ---------
@@ -218,6 +219,14 @@ from the rows of the H store, the positions at or past A are written with
 zeros, and a slot whose layer is at or past N gets zero as well. Every weight that the array reads has therefore been
 written by the load of its own channel, and no sum depends on the state of the
 banks after power-up. A load takes 32 writes whatever A is.
+
+The loader takes published channels in context order. ``load_idle_o`` is
+low while a load runs and while a published channel can start its load on a
+free bank. A channel can be published just before the job's stop falls to
+its first vector, and its load then runs although no vector of it is
+admitted, so the job waits for it before it closes. A published channel that
+waits for a full bank is left to the next job start, which clears it,
+because a bank is freed only when a vector issues from the other bank.
 
 Uplink vectors use one of three maps, chosen from N and A when the job starts.
 
