@@ -621,7 +621,7 @@ module kur_tb;
     longint unsigned start;
     if (word_count(line) != 2 || $sscanf(line, "drain %d", limit) != 1) bad_command(line);
     start = cycle;
-    while (!sink.complete()) begin
+    while (!sink.segment_complete()) begin
       if (cycle - start >= limit)
         check_failed("sink", $sformatf(
                      "drain: %0d of %0d beats still missing after %0d cycles",
@@ -634,6 +634,11 @@ module kur_tb;
     note("sink", $sformatf("drained, %0d beats", sink.beats_seen));
     check_passed();
   endtask
+
+  // Frames checked since the last check_frame_spread, by whether the group
+  // held data beats
+  int unsigned frames_without_data = 0;
+  int unsigned frames_with_data = 0;
 
   // Completion record of a job whose frame an 'any_frame' group took: the
   // code must be 0 when the frame closed on a data beat and CODE when it
@@ -664,6 +669,8 @@ module kur_tb;
     data_beats  = sink.frame_outcomes[0].data_beats;
     error_beat  = sink.frame_outcomes[0].error_beat;
     void'(sink.frame_outcomes.pop_front());
+    if (data_beats == 0) frames_without_data++;
+    else frames_with_data++;
     record = axi_memory.peek(address);
     code = int'(record[55:48]);
     emitted = int'(record[127:96]);
@@ -696,6 +703,26 @@ module kur_tb;
                    code,
                    emitted
                    ));
+    check_passed();
+  endtask
+
+  // A sweep must see both outcomes, so that its window is known to cross
+  // the admission of the group's first vector
+  task automatic command_check_frame_spread(string line);
+    if (word_count(line) != 1) bad_command(line);
+    note("tb", $sformatf(
+         "check_frame since the last spread check: %0d frames closed without data beats, %0d with",
+         frames_without_data,
+         frames_with_data
+         ));
+    if (frames_without_data == 0 || frames_with_data == 0)
+      check_failed("tb", $sformatf(
+                   "check_frame_spread: %0d frames closed without data beats and %0d with, expected some of each",
+                   frames_without_data,
+                   frames_with_data
+                   ));
+    frames_without_data = 0;
+    frames_with_data = 0;
     check_passed();
   endtask
 
@@ -891,6 +918,7 @@ module kur_tb;
         "drain": command_drain(lines[i]);
         "check_memory": command_check_memory();
         "check_frame": command_check_frame(lines[i]);
+        "check_frame_spread": command_check_frame_spread(lines[i]);
         "end": begin
           finish_case();
           ended = 1;

@@ -222,6 +222,22 @@ def fail_frame_code(root):
     case.write(root)
 
 
+def fail_frame_spread(root):
+    case = Case("fail_frame_spread", 25)
+    case.notes.append("Must fail: both checked frames hold data beats, so the spread check finds "
+                      "no frame closed without them.")
+    case.frame(14, 3)
+    case.frame(15, 2)
+    first = case.egress[:6]
+    second = case.egress[6:]
+    case.egress = [first[0], "any_frame 1 6", second[0], "any_frame 1 6"]
+    case.memory[0x9000] = record_word(0, 5)
+    case.memory[0x9020] = record_word(0, 3)
+    case.script += ["stream_start", "drain 20000", "check_frame 9000 0 1 8",
+                    "check_frame 9020 0 1 8", "check_frame_spread", "end"]
+    case.write(root)
+
+
 def fail_frame_short(root):
     case = Case("fail_frame_short", 23)
     case.notes.append("Must fail: the frame closes before the group's minimum beat count.")
@@ -374,6 +390,7 @@ def main():
     root = parser.parse_args().out
     for make in (basic, errors, reset, wildcard, frames, prior, prior_reset, fail_data, fail_memory,
                  fail_watchdog, fail_drain, fail_rate, fail_parse, fail_frame_code, fail_frame_short,
+                 fail_frame_spread,
                  fail_prior_data, fail_prior_count, fail_prior_parse, fail_prior_first_gap,
                  fail_prior_first_untaken):
         make(root)

@@ -25,6 +25,7 @@ BAD = {
     "fail_parse": "[script]",
     "fail_frame_code": "[tb]",
     "fail_frame_short": "[sink]",
+    "fail_frame_spread": ("[tb]", "check_frame_spread"),
     "fail_prior_data": "[sink]",
     "fail_prior_count": "[prior source]",
     "fail_prior_parse": "[prior source]",
