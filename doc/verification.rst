@@ -190,7 +190,8 @@ the script commands in order:
      - fails unless the block has accepted exactly BEATS a priori beats
        since the last reset
    * - ``drain MAXCYCLES``
-     - waits until every expected egress beat has arrived
+     - waits until every expected egress beat up to the next ``reset`` mark
+       has arrived
    * - ``check_memory``
      - compares every line of ``expect_memory.txt`` with the memory now
    * - ``wait_egress BEATS MAXCYCLES``
@@ -201,6 +202,10 @@ the script commands in order:
        hold code 0 if the frame closed on a data beat and CODE if it closed
        on the error beat, and its ``emitted`` field must equal BASE plus the
        group's data beats divided by BPV
+   * - ``check_frame_spread``
+     - fails unless the ``check_frame`` commands since the start or the
+       last ``check_frame_spread`` took at least one group without data
+       beats and at least one with them
    * - ``result_stall PERCENT CYCLES``
      - closes the result path from the dispatcher to the soft-output unit in
        PERCENT of the next CYCLES cycles, chosen at random, while the script
@@ -447,6 +452,20 @@ contain and where each item is checked.
    * - abort
      - abort in mid-job and swept over the window around a job's last beat
      - ``any MIN MAX``, completion record under mask
+   * - abort at the last channel's preprocessing
+       (``abort_sweep_last_channel``)
+     - jobs of one vector per channel with the next job queued behind, AXI
+       reads of 3 cycles, completion writes answered after 1 cycle, whole
+       frames and the egress always ready. ABORT is written one cycle apart
+       from 0 to 45 cycles after vector 2 has left in a downlink job of 2
+       layers, 16 antennas and 4 vectors (rho 0), and from 0 to 30 cycles
+       after vector 1 has left in an uplink job of 3 layers, 25 antennas
+       and 3 vectors. Both windows cross the end of the last channel's
+       preprocessing and the admission of its vector, and every point of a
+       sweep has the same stimulus. The next job must start only once
+       preprocessing is idle.
+     - ``check_frame`` at every point, ``check_frame_spread`` for each
+       sweep, the queued job bit-exact, the block's own assertions
    * - ingress framing
      - lost TLAST, missing frame, stale tail after reset, wrong tag
      - completion codes, next job bit-exact
@@ -683,9 +702,10 @@ cases, each also from three random initial states. Two of them drive the a
 priori port: one opens it only after an ingress frame has passed, with
 ``check_prior 0`` before and the exact count after, and one resets in the
 middle of an a priori frame and offers the next frame from the first cycle
-after reset. Thirteen cases must fail (a wrong data byte, a wrong memory
+after reset. Fourteen cases must fail (a wrong data byte, a wrong memory
 bit, the watchdog, a missing beat, a rate limit, a bad command, a frame
-closed with the wrong code or too early, a wrong a priori byte, a wrong a
+closed with the wrong code or too early, a sweep whose frames all hold data
+beats, a wrong a priori byte, a wrong a
 priori beat count, an a priori line of the wrong width, a first-cycle a
 priori start with a gap before its beat and a first-cycle beat that is never
 taken), and thirteen planted

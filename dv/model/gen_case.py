@@ -555,64 +555,104 @@ def recipe_abort_sweep(builder, definition):
     either takes effect (code 8 and the error beat) or comes after the last
     beat was presented (code 0). check_frame ties the record's code and
     emitted count to the way the frame closed.
+
+    A sweep may name its own job, and a queued job that stands in the ring
+    right behind the swept one and must complete bit-exact after it. With
+    straddle set, the sweep must see frames that closed both before and
+    after the last vector, so its window is known to cross that vector's
+    admission. With repeat_stimulus set, every point of a sweep gets the
+    same channels and samples, so that only the abort time moves.
     """
     c = builder.case
-    spec = dict(definition["job"])
     points = []
-    for sweep in definition["sweeps"]:
-        for offset in range(sweep["first"], sweep["last"] + 1, sweep["step"]):
-            points.append((offset, sweep.get("gap_before_last", 0)))
+    for index, sweep in enumerate(definition["sweeps"]):
+        job = sweep.get("job", definition["job"])
+        queued = sweep.get("queued", definition.get("queued"))
+        offsets = range(sweep["first"], sweep["last"] + 1, sweep["step"])
+        for offset in offsets:
+            points.append((offset, sweep.get("gap_before_last", 0), job, queued,
+                           sweep.get("straddle", False) and offset == offsets[-1], index))
+
+    # Space the rings of each point apart, wider when two jobs share them
+    record_step = 0x80 if any(point[3] for point in points) else 0x40
     total_timeout = 0
-    for number, (offset, gap) in enumerate(points):
+    for number, (offset, gap, spec, queued, straddle_check, sweep_index) in enumerate(points):
         if number:
-            builder.restart(4, DESC_BASE + 0x100 * number, CPL_BASE + 0x40 * number)
+            builder.restart(4, DESC_BASE + 0x100 * number, CPL_BASE + record_step * number)
+        if definition.get("repeat_stimulus"):
+            builder.rng = np.random.default_rng([builder.seed, sweep_index])
         job = dict(spec)
         vectors = job["vectors"]
         if gap:
             job["gap_after_vectors"] = vectors - 1
             job["gap_cycles"] = gap
         plan = builder.add_job(job)
+        queued_plan = builder.add_job(dict(queued)) if queued else None
         builder.write_ring()
         result, builder.cursor = builder.model.run_job(builder.ring_base, builder.model_beats, 0)
         plan.result = result
-        desc = plan.descriptor
         if result.completion.code != dsc.CODE_OK:
             raise CaseError(f"{builder.name}: sweep job would end with code {result.completion.code}")
         per_vector = len(result.egress) // vectors
         for data, keep, last, user in result.egress[: per_vector * (vectors - 1)]:
             c.egress_beat(data, last, user, keep)
         c.egress_any_frame(1, per_vector + 1)
+
+        # Mask the fields that depend on when the abort took effect
         mask = bytearray(b"\xff" * dsc.RECORD_BYTES)
         mask[6] = 0
         mask[0x0C:0x14] = bytes(8)
+        if result.completion.saturated:
+            mask[0x14:0x18] = bytes(4)
         c.expect_word(builder.cpl_base, int.from_bytes(result.completion.pack(), "little"),
                       int.from_bytes(bytes(mask), "little"))
+
+        # Queued job, whose results must not depend on the abort
+        jobs = 1
+        if queued_plan is not None:
+            queued_result, builder.cursor = builder.model.run_job(builder.ring_base + 64, builder.model_beats,
+                                                                  builder.cursor)
+            queued_plan.result = queued_result
+            if queued_result.completion.code != dsc.CODE_OK:
+                raise CaseError(f"{builder.name}: queued job would end with code {queued_result.completion.code}")
+            for data, keep, last, user in queued_result.egress:
+                c.egress_beat(data, last, user, keep)
+            completion = queued_result.completion
+            c.expect_word(builder.cpl_base + 32, int.from_bytes(completion.pack(), "little"),
+                          int.from_bytes(completion.mask(), "little"))
+            jobs = 2
 
         timeout = builder.timeout() + gap
         total_timeout += timeout
         c.comment(f"sweep point {number}: abort {offset} cycles after vector {vectors - 2} has left the egress"
-                  + (f", last vector {gap} cycles late" if gap else ""))
-        builder.program_rings(2, 2)
-        c.apb_write(reg.DESC_TAIL, 1)
+                  + (f", last vector {gap} cycles late" if gap else "")
+                  + (", next job queued" if queued_plan is not None else ""))
+        builder.program_rings(jobs + 1, jobs + 1)
+        c.apb_write(reg.DESC_TAIL, jobs)
         c.apb_write(reg.CTRL, 1)
         c.command("stream_start")
         c.command("wait_egress", per_vector * (vectors - 1), timeout)
         if offset:
             c.command("wait", offset)
         c.apb_write(reg.ABORT, reg.ABORT_REQUEST)
-        c.apb_poll(reg.CPL_TAIL, 1, 0xFFFF, timeout)
+        c.apb_poll(reg.CPL_TAIL, jobs, 0xFFFF, timeout)
         c.command("check_frame", f"{builder.cpl_base:x}", vectors - 1, per_vector, dsc.CODE_ABORTED)
-        c.apb_read(reg.JOBS_DONE, 1)
+        if queued_plan is not None:
+            c.command("drain", timeout)
+        c.apb_read(reg.JOBS_DONE, jobs)
         c.apb_read(reg.STATUS, 0, 0x7)
+        if straddle_check:
+            c.command("check_frame_spread")
 
     # An ordinary job after the last point, checked bit-exact
-    builder.restart(4, DESC_BASE + 0x100 * len(points), CPL_BASE + 0x40 * len(points))
+    builder.restart(4, DESC_BASE + 0x100 * len(points), CPL_BASE + record_step * len(points))
     for job in definition.get("jobs_after", []):
         builder.add_job(job)
     timeout = run_batch(builder, definition)
     c.note(f"{len(points)} sweep points, abort offsets "
            + ", ".join(f"{s['first']} to {s['last']} step {s['step']}"
                        + (f" with the last vector {s['gap_before_last']} cycles late" if s.get("gap_before_last") else "")
+                       + (" with a job queued behind" if s.get("queued", definition.get("queued")) else "")
                        for s in definition["sweeps"]))
     finish(builder, total_timeout + timeout)
 
