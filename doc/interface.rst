@@ -20,14 +20,15 @@ Clock and reset
 
 Every port runs on ``clk_i`` (333 MHz). ``rst_ni`` is active low and
 asynchronous. Its assertion takes effect at once, and its release is
-synchronized inside the block, so the block leaves reset on the second rising
-edge of ``clk_i`` after ``rst_ni`` rises.
+synchronized inside the block. The block leaves reset on the third rising
+edge of ``clk_i`` after ``rst_ni`` rises, and ``pready`` and ``s_axis`` TREADY
+first go high at that edge.
 
 While the block is in reset, no port accepts or starts a transfer: ``pready``,
 ``s_axis`` TREADY, ``s_axis_prior`` TREADY, every AXI VALID and READY,
-``m_axis`` TVALID and ``irq_o`` are low. An APB access that starts in the
-first cycle after ``rst_ni`` rises is held with wait states until the block
-has left reset and then completes normally.
+``m_axis`` TVALID and ``irq_o`` are low. An APB access whose setup phase
+lies in the cycle in which ``rst_ni`` rises, or in the cycle after it, is held
+with wait states until the block has left reset and then completes normally.
 
 A reset discards every job, register value and buffered beat, including the
 contents of the a priori FIFO and a partly received a priori vector. Because
@@ -94,8 +95,9 @@ parameters of ``kur_top`` with the defaults in ``kur_pkg``.
 APB slave
 ~~~~~~~~~
 
-Every access completes in its access phase without wait states once the block
-is out of reset. ``pprot`` is ignored. A write with ``pstrb`` other than
+Once the block is out of reset, from the third rising edge of ``clk_i`` after
+``rst_ni`` rises, every access completes in its access phase without wait
+states. ``pprot`` is ignored. A write with ``pstrb`` other than
 ``4'b1111`` is ignored and answered with ``pslverr``. An access to an
 unmapped address, and a write to a read-only register, is ignored and
 answered with ``pslverr``; such a read returns zero.
@@ -869,8 +871,8 @@ Events in one cycle
    * - two error reports, or an error report and an abort that takes effect
      - the smaller stop position wins; on a tie, the lower code, as when the
        two are seen in different cycles
-   * - a priori beat presented in the first cycle after ``rst_ni`` rises, or
-       while no job is active
+   * - a priori beat presented before the block has left reset, or while no
+       job is active
      - the beat is not accepted (TREADY low) and waits for a job
    * - abort write while admission waits for a vector's a priori
      - the abort takes effect with that vector not admitted; the job takes

@@ -352,7 +352,7 @@ in reset:
        0; WLAST exactly on the last beat of its burst; WSTRB and WLAST known
    * - ingress, a priori
      - TREADY low in reset and at the first clock edge after ``rst_ni``
-       rises (the block leaves reset at the second), and known out of
+       rises (the block leaves reset at the third), and known out of
        reset
    * - egress
      - TVALID low in reset and known; TKEEP, TLAST and TUSER known while
