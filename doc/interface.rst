@@ -270,8 +270,9 @@ and ignore writes.
 
 ``irq_o`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero.
 
-``VECTORS_OUT`` counts each vector in the cycle after its last egress beat is
-accepted, ``NODES`` adds a vector's nodes when its search ends, and
+``VECTORS_OUT`` reads its new value from the cycle after the one in which a
+vector's last egress beat is accepted, ``NODES`` adds a vector's nodes when
+its search ends, and
 ``SATURATED`` adds a downlink vector's saturated samples when the vector
 leaves, so software can watch a job's progress while it runs.
 ``JOBS_DONE`` and ``JOBS_FAILED`` count at completion.
@@ -513,12 +514,14 @@ advances ``CPL_HEAD``, and no further job starts meanwhile.
      - reserved
      - zero
 
-In the second cycle after the record's write response handshake, the block
-advances ``CPL_TAIL``, counts the job in ``JOBS_DONE`` (and in
-``JOBS_FAILED`` when the code is not OK) and sets ``IRQ_STATUS.FAILED`` when the code is not OK.
+When the record's write response arrives, the block advances ``CPL_TAIL``,
+counts the job in ``JOBS_DONE`` (and in ``JOBS_FAILED`` when the code is not
+OK) and sets ``IRQ_STATUS.FAILED`` when the code is not OK.
 It sets ``IRQ_STATUS.DONE`` when the response is OKAY and
 ``IRQ_STATUS.CPL_WR_ERR`` instead when it is an error, and goes on with the
-next job in either case.
+next job in either case. ``CPL_TAIL``, ``JOBS_DONE``, ``JOBS_FAILED``,
+``IRQ_STATUS`` and ``irq_o`` read their new values from the second cycle
+after the cycle of the write response handshake.
 
 A job whose descriptor could not be read reports tag 0 and flags 0. The
 ``ABORT`` register reads as zero without ``pslverr``.
