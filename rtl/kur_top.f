@@ -8,7 +8,6 @@ rtl/kur_reset_sync.sv
 rtl/kur_reset_seen.sv
 rtl/kur_fifo.sv
 rtl/kur_ram_1r1w.sv
-rtl/kur_ram_1p.sv
 rtl/kur_regs.sv
 rtl/kur_job_desc.sv
 rtl/kur_job.sv
