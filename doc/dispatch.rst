@@ -125,9 +125,22 @@ cycle at most, and for vector v it computes:
 
 ``nodes(v)`` is the nodes-used field of vector v's result record, and
 ``base_budget`` and ``credit_limit`` are the job's descriptor fields. A
-``credit_limit`` of zero gives every vector exactly ``base_budget``. The pool
+``credit_limit`` of zero gives every vector a cap of exactly ``base_budget``
+and therefore bounds every vector's work at ``base_budget`` nodes. The pool
 is held in 40 bits, which cannot overflow within a job of at most 2^24
 vectors.
+
+In a job whose channel groups differ in difficulty, credit moves the unused
+budget of the easy groups into the harder groups that follow, where the
+engines' node rate sets the pace. The rate can then exceed the figures of
+the rate runs, whose channels are all drawn from one distribution. In a job
+of 8,192 vectors of 8 layers of 64-QAM on 32 antennas with T = 16, a base
+budget of 48 and a new channel every 96 vectors, with every fourth channel
+drawn at 12 dB SNR, the others at three times its amplitude and no
+backpressure, the block takes 4.910 cycles a vector with a credit limit of
+48 and 4.072 with no credit (``make test``,
+``top_rate_ul_8x64_weak_groups`` and
+``top_rate_ul_8x64_weak_groups_no_credit``).
 
 The ledger may compute caps ahead of the queue, but it takes ``c(v)`` only
 after vector ``v - D`` has been released. Every cap is therefore a function

@@ -128,7 +128,8 @@ fails the run.
        AWREADY and WREADY is low); ``prior_gap_pct P`` (optional, percent
        of cycles the a priori source idles);
        ``timeout_cycles N``; ``rate_check NAME MAX VECTORS`` (optional,
-       repeatable, MAX may have a fraction); ``slot_hold_bound B``
+       repeatable, MAX may have a fraction); ``rate_report NAME VECTORS``
+       (optional, the rate without a limit); ``slot_hold_bound B``
        (optional, cycles, may have a fraction)
    * - ``memory.txt``
      - ``ADDR DATA``: 16-digit byte address, 32-byte aligned, and 64-digit
@@ -463,6 +464,11 @@ contain and where each item is checked.
      - 16,384 vectors at 8 layers, budget 48 (limit 4.4) and 4 layers,
        budget 24 (limit 2.2); downlink at 8 layers (limit 4.4)
      - ``rate_check``
+   * - rate with channel groups of unequal difficulty
+     - 8,192 vectors at 8 layers, T = 16, budget 48, every fourth channel
+       at the SNR of the rate run and the others at three times its
+       amplitude, with credit limits 48 and 0 (no limit)
+     - ``rate_report``, egress beats
    * - detection accuracy
      - T = 16 with no cap, 10,000 vectors at each of five points, of which
        the regression runs 3,000 to 8,000 (see `Accuracy runs`_)

@@ -660,15 +660,19 @@ def recipe_rate(builder, definition):
         c.config["prior_gap_pct"] = [0]
     timeout = run_batch(builder, definition)
     vectors = sum(plan.descriptor.vectors for plan in builder.ring)
-    c.rate_checks.append((definition["rate_name"], definition["max_cycles_per_vector"], vectors))
-    if all(plan.descriptor.uplink for plan in builder.ring):
+    limit = definition.get("max_cycles_per_vector")
+    c.rate_checks.append((definition["rate_name"], limit, vectors))
+    if limit is not None and all(plan.descriptor.uplink for plan in builder.ring):
         # Slot hold bound: 0.8 x 128 vector periods at the rate limit
-        bound = SLOT_HOLD_PERIODS * definition["max_cycles_per_vector"]
+        bound = SLOT_HOLD_PERIODS * limit
         c.config["slot_hold_bound"] = [f"{bound:.2f}"]
     reached = sum(plan.result.caps_reached for plan in builder.ring)
     traces = builder.take_traces()
-    text = (f"Rate run: {vectors} vectors, at most {definition['max_cycles_per_vector']} cycles a vector from the "
-            f"first ingress beat to the last egress beat.")
+    if limit is None:
+        text = f"Rate run: {vectors} vectors, rate from the first ingress beat to the last egress beat, no limit."
+    else:
+        text = (f"Rate run: {vectors} vectors, at most {limit} cycles a vector from the first ingress beat to "
+                f"the last egress beat.")
     if traces:
         caps = [trace.cap for trace in traces]
         nodes = [trace.record.nodes for trace in traces]

@@ -9,6 +9,7 @@ module kur_tb;
 
   typedef struct {
     string name;
+    bit limited;
     real max_cycles_per_vector;
     int unsigned vectors;
   } rate_check_t;
@@ -345,6 +346,14 @@ module kur_tb;
         "rate_check": begin
           parsed = $sscanf(lines[i], "rate_check %s %f %d", rate.name, rate.max_cycles_per_vector,
                            rate.vectors) == 3 && word_count(lines[i]) == 4 && rate.vectors > 0;
+          rate.limited = 1'b1;
+          if (parsed) rate_checks.push_back(rate);
+        end
+        "rate_report": begin
+          parsed = $sscanf(lines[i], "rate_report %s %d", rate.name, rate.vectors) == 2 &&
+              word_count(lines[i]) == 3 && rate.vectors > 0;
+          rate.limited = 1'b0;
+          rate.max_cycles_per_vector = 0.0;
           if (parsed) rate_checks.push_back(rate);
         end
         "slot_hold_bound":
@@ -705,7 +714,8 @@ module kur_tb;
     note("memory", $sformatf("%0d words match", count));
   endtask
 
-  // Rate over the case: first ingress beat to last egress beat
+  // Rate over the case: first ingress beat to last egress beat. A rate_report
+  // line has no limit, so it prints the rate and adds no passed check.
   function automatic void check_rates();
     longint unsigned cycles;
     real per_vector;
@@ -716,6 +726,16 @@ module kur_tb;
                      "%s: no ingress or egress beat to measure", rate_checks[i].name));
       cycles = sink.last_beat_cycle - source.first_beat_cycle + 1;
       per_vector = real'(cycles) / real'(rate_checks[i].vectors);
+      if (!rate_checks[i].limited) begin
+        note("rate", $sformatf(
+             "%s: %0d cycles for %0d vectors, %.3f cycles a vector, no limit",
+             rate_checks[i].name,
+             cycles,
+             rate_checks[i].vectors,
+             per_vector
+             ));
+        continue;
+      end
       note("rate", $sformatf(
            "%s: %0d cycles for %0d vectors, %.3f cycles a vector, limit %.3f",
            rate_checks[i].name,

@@ -137,7 +137,11 @@ class Case:
                     handle.write(line + "\n")
 
         config = [f"{key} {' '.join(str(v) for v in values)}" for key, values in self.config.items()]
-        config += [f"rate_check {name} {limit} {vectors}" for name, limit, vectors in self.rate_checks]
+        for name, limit, vectors in self.rate_checks:
+            if limit is None:
+                config.append(f"rate_report {name} {vectors}")
+            else:
+                config.append(f"rate_check {name} {limit} {vectors}")
         emit("config.txt", config)
         emit("memory.txt", [f"{address:016x} {self.memory[address]:064x}" for address in sorted(self.memory)])
         emit("axi_errors.txt", [f"{kind} {low:016x} {high:016x} {resp:x}" for kind, low, high, resp in self.axi_errors])

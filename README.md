@@ -100,8 +100,9 @@ step.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| uplink, 8 layers 64-QAM, 32 antennas, budget 48, channel every 96 vectors, 16,384 vectors | at most 4.4 cycles a vector | 4.154 cycles a vector, 80.4 % of vectors at their cap, bit-exact | `make test` (`top_rate_ul_8x64`) |
-| uplink, 4 layers 64-QAM, budget 24, same conditions | at most 2.2 | 2.159, 70.9 % at their cap, bit-exact | `make test` (`top_rate_ul_4x64`) |
+| uplink, 8 layers 64-QAM, 32 antennas, T 8, base budget 48, credit limit 16, a channel every 96 vectors, every channel drawn from one complex Gaussian distribution at 12 dB SNR, no backpressure, 16,384 vectors | at most 4.4 cycles a vector | 4.154 cycles a vector, 80.4 % of vectors at their cap, bit-exact | `make test` (`top_rate_ul_8x64`) |
+| uplink, 4 layers 64-QAM, T 8, base budget 24, credit limit 8, channels at 8 dB SNR, otherwise the same | at most 2.2 | 2.159, 70.9 % at their cap, bit-exact | `make test` (`top_rate_ul_4x64`) |
+| uplink, 8 layers 64-QAM, 32 antennas, T 16, base budget 48, a channel every 96 vectors, every fourth channel at 12 dB SNR and the others at three times its amplitude, no backpressure, 8,192 vectors | none specified | credit limit 48: 4.910 cycles a vector, longest reorder slot hold 711 cycles; credit limit 0: 4.072; bit-exact | `make test` (`top_rate_ul_8x64_weak_groups`, `top_rate_ul_8x64_weak_groups_no_credit`) |
 | downlink, 8 layers, 32 antennas, 16,384 vectors | at most 4.4 | 4.025, bit-exact | `make test` (`top_rate_dl_8`) |
 | longest reorder slot hold in the uplink rate runs | at most 0.8 x 128 vector periods (450.56 and 225.28 cycles) | 435 at 8 layers (vector 11,348); 226 at 4 layers (vector 8,634, above, see known issues) | `make test` (`top_slot_hold_ul_8x64`, `top_slot_hold_ul_4x64`) |
 | LLR accuracy, T = 16 no cap, 4 layers 16-QAM at 3 dB, 8 antennas, rho = N0, LLR scale 8 a nat, clip 127, 10,000 vectors | at least 99 % of LLRs within 2 LSB of floating-point max-log; hard decisions equal to floating-point ML on at least 99.9 % of vectors | 100.000 % within 2 LSB; 99.99 % of hard decisions; 163.6 nodes a vector | `make accuracy-full` (`top_accuracy_16qam_3db`) |
