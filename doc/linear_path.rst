@@ -138,10 +138,12 @@ A sample is saturated when its I part, its Q part or both were clamped in
 step 4. The MAC array reports the number of saturated samples of each
 vector (0 to A) once its last beat has left, and the job adds them up.
 
-The arithmetic keeps enough precision for the precoder accuracy that the
-requirements set. On the testbench channels with a condition number of 30 the
-output lies about 60 dB below the floating-point precoder (see `Measured
-results`_).
+The arithmetic keeps the output within -40 dB EVM of the floating-point
+precoder for channels with a condition number up to 30 when the layer
+symbols have an rms magnitude of at least 640 LSB and no sample saturates.
+Step 1 drops three bits of every symbol, so smaller symbols lose accuracy.
+With the testbench symbols of 16,384 LSB rms the error lies about 60 dB
+below the output (see `Measured results`_).
 
 Context store
 -------------
@@ -355,7 +357,8 @@ Three unit testbenches in ``dv/unit/linear`` check these units. Run
   reference from ``x = beta H (H^H H + alpha I)^-1 s`` in NumPy. Every
   sample, TKEEP lane, end-of-vector flag, saturation count and context release
   is checked, and the EVM against the floating-point reference must be -40 dB
-  or lower.
+  or lower in every case without saturated samples whose symbols are at
+  least 640 LSB rms.
 * ``tb_context`` checks the context store.
 
 The checks count a result with unknown bits as a mismatch. All three
@@ -388,31 +391,47 @@ no backpressure.
      - 3.979 in, 4.000 out
      - 4.4
 
-.. list-table:: Downlink accuracy against the floating-point precoder
+.. list-table:: Downlink accuracy against the floating-point precoder, ``make test`` (``unit_linear``)
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 40 20 20 20
 
    * - Case
      - Condition number
+     - Symbols (LSB rms)
      - EVM
    * - 8 layers, 32 antennas, alpha 0
      - 30
+     - 16,384
      - -62.2 dB
    * - 4 layers, 32 antennas, alpha 3000
      - 10
+     - 16,384
      - -70.7 dB
    * - 5 layers, 20 antennas, alpha 100
      - 30
+     - 16,384
      - -60.1 dB
    * - 3 layers, 9 antennas, alpha 0
      - 20
+     - 16,384
      - -60.4 dB
    * - 1 layer, 8 antennas, alpha 0
      - 1
+     - 16,384
      - -65.9 dB
    * - 8 layers, 32 antennas, rate run
      - 30
+     - 16,384
      - -60.2 dB
+   * - 8 layers, 32 antennas, alpha 0
+     - 30
+     - 640
+     - -42.6 dB
+   * - 8 layers, 32 antennas, alpha 0, below the range of the target
+       (not checked)
+     - 30
+     - 256
+     - -35.3 dB
 
 Quick synthesis of each unit alone at the ASAP7 slow corner with a 3.0 ns
 clock met timing by the synthesis estimate before layout. No layout has been

@@ -124,7 +124,8 @@ def conditioned_channel(rng, antennas, layers, condition, amplitude):
     return np.round(h.real) + 1j * np.round(h.imag)
 
 
-def write_dl_case(path, name, seed, layers, antennas, group, channels, condition, alpha, headroom):
+def write_dl_case(path, name, seed, layers, antennas, group, channels, condition, alpha, headroom,
+                  symbol_rms):
     """Downlink case: the model's contexts, exact samples and float references."""
     rng = np.random.default_rng(seed)
     amplitude = 12000.0
@@ -136,7 +137,7 @@ def write_dl_case(path, name, seed, layers, antennas, group, channels, condition
         symbols = []
         for _ in range(group):
             points = rng.integers(0, 8, (layers, 2)) * 2 - 7
-            sym = (points[:, 0] + 1j * points[:, 1]) / np.sqrt(42.0) * 2**14
+            sym = (points[:, 0] + 1j * points[:, 1]) / np.sqrt(42.0) * symbol_rms
             symbols.append(np.round(sym.real) + 1j * np.round(sym.imag))
         chans.append((hfull, symbols))
 
@@ -189,7 +190,7 @@ def write_dl_case(path, name, seed, layers, antennas, group, channels, condition
             vectors += 1
     path.write_text("\n".join(lines) + "\n")
     print(f"{name}: downlink N={layers} A={antennas} G={group} channels={channels} "
-          f"vectors={vectors} beta={beta} condition={condition}, "
+          f"vectors={vectors} beta={beta} condition={condition} symbols={symbol_rms} rms, "
           f"{mismatches} disagreements with the model's precoder")
     if mismatches:
         raise SystemExit(f"{name}: bench reference and model precoder disagree")
@@ -301,14 +302,17 @@ CASES = [
 
 
 DL_CASES = [
-    # name, seed, layers, antennas, group, channels, condition, alpha, headroom
-    ("dl8", 31, 8, 32, 10, 6, 30.0, 0.0, 0.5),
-    ("dl4", 32, 4, 32, 10, 5, 10.0, 3000.0, 0.5),
-    ("dl_odd", 33, 5, 20, 8, 5, 30.0, 100.0, 0.5),
-    ("dl_one", 34, 1, 8, 6, 5, 1.0, 0.0, 0.5),
-    ("dl_small", 35, 3, 9, 8, 5, 20.0, 0.0, 0.5),
-    ("dl_sat", 36, 8, 32, 8, 5, 30.0, 0.0, 3.0),
-    ("dl_rate8", 37, 8, 32, 96, 6, 30.0, 0.0, 0.5),
+    # name, seed, layers, antennas, group, channels, condition, alpha, headroom, symbol rms
+    ("dl8", 31, 8, 32, 10, 6, 30.0, 0.0, 0.5, 16384),
+    ("dl4", 32, 4, 32, 10, 5, 10.0, 3000.0, 0.5, 16384),
+    ("dl_odd", 33, 5, 20, 8, 5, 30.0, 100.0, 0.5, 16384),
+    ("dl_one", 34, 1, 8, 6, 5, 1.0, 0.0, 0.5, 16384),
+    ("dl_small", 35, 3, 9, 8, 5, 20.0, 0.0, 0.5, 16384),
+    ("dl_sat", 36, 8, 32, 8, 5, 30.0, 0.0, 3.0, 16384),
+    ("dl_rate8", 37, 8, 32, 96, 6, 30.0, 0.0, 0.5, 16384),
+    # Smallest symbols for the EVM target, and smaller ones that miss it
+    ("dl8_low", 38, 8, 32, 50, 8, 30.0, 0.0, 0.5, 640),
+    ("dl8_below", 39, 8, 32, 50, 8, 30.0, 0.0, 0.5, 256),
 ]
 
 
@@ -325,9 +329,9 @@ def main():
         names.append(name)
     (out / "cases.txt").write_text("\n".join(names) + "\n")
     dl_names = []
-    for name, seed, layers, antennas, group, channels, condition, alpha, headroom in DL_CASES:
+    for name, seed, layers, antennas, group, channels, condition, alpha, headroom, symbol_rms in DL_CASES:
         write_dl_case(out / f"{name}.txt", name, seed, layers, antennas, group, channels, condition,
-                      alpha, headroom)
+                      alpha, headroom, symbol_rms)
         dl_names.append(name)
     (out / "dl_cases.txt").write_text("\n".join(dl_names) + "\n")
 

@@ -353,7 +353,8 @@ module tb_downlink;
       // Rate run: no input gaps and no backpressure
       run_case(dir, name, 1'b0, 4.4, 1'b1);
     end else begin
-      run_case(dir, name, 1'b1, 0.0, name != "dl_sat");
+      // The EVM target does not hold for saturated samples or for symbols below 640 LSB rms
+      run_case(dir, name, 1'b1, 0.0, name != "dl_sat" && name != "dl8_below");
     end
   endtask
 

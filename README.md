@@ -115,7 +115,8 @@ step.
 | stress runs: both directions with every fault kind at random positions, resets in traffic, egress held for thousands of cycles, descriptor fields at their extremes, channel groups of 127 to 129, credit limits 0 to 65535, completion ring full, descriptor ring wrapping past sequence 255 | bit-exact with the model, no watchdog expiry | 8 of 8 cases pass | `make test` (`top_stress_*`) |
 | regularized uplink metric against floating point, rho = N0, mixed QPSK and 256-QAM | below 1 LLR LSB | 0.311 LSB (seed 1); 0.390 LSB over rho from 0.01 to 100 N0, two noise levels and three modulation mixes | `make model-selftest` |
 | Gram and Cholesky, 8 layers 32 antennas (4 layers) | at most 384 (192) cycles a channel | 324 (177) | `make test` (`unit_gram_chol_tolerance`) |
-| precoder EVM against a floating-point regularized zero-forcing precoder, condition number up to 30 | at most -40 dB | -60.1 dB worst | `make test` (`unit_linear`) |
+| precoder EVM against a floating-point regularized zero-forcing precoder, condition number up to 30, symbols of 16,384 LSB rms | at most -40 dB | -60.1 dB worst | `make test` (`unit_linear`) |
+| same, 8 layers, 32 antennas, condition number 30, symbols of 640 LSB rms, the smallest for which the figure is given | at most -40 dB | -42.6 dB; -35.3 dB at 256 LSB rms, which is not checked | `make test` (`unit_linear`) |
 | Gram and Cholesky results against the reference model, 217 channels | bit-exact | bit-exact | `make test` (`unit_gram_chol_exact`) |
 | engine against fixed-point exhaustive ML and clipped max-log with no cap | equal | equal | `make test` (`unit_tse_big`) |
 | a priori, uplink 8 layers 64-QAM, 32 antennas, budget 48, channel every 96 vectors, 16,384 vectors, a priori stream always valid, a priori information 0.5 | at most 4.4 cycles a vector | extrinsic 4.129, 100.0 % of vectors at their cap, longest slot hold 326 cycles (bound 450.56); posterior 4.132, 97.7 % at their cap, hold 400; bit-exact | `make test` (`top_prior_rate_ul_8x64_*`, `top_prior_slot_hold_ul_8x64_*`) |
