@@ -100,8 +100,9 @@ step.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| uplink, 8 layers 64-QAM, 32 antennas, budget 48, channel every 96 vectors, 16,384 vectors | at most 4.4 cycles a vector | 4.154 cycles a vector, 80.4 % of vectors at their cap, bit-exact | `make test` (`top_rate_ul_8x64`) |
-| uplink, 4 layers 64-QAM, budget 24, same conditions | at most 2.2 | 2.159, 70.9 % at their cap, bit-exact | `make test` (`top_rate_ul_4x64`) |
+| uplink, 8 layers 64-QAM, 32 antennas, T 8, base budget 48, credit limit 16, a channel every 96 vectors, every channel drawn from one complex Gaussian distribution at 12 dB SNR, no backpressure, 16,384 vectors | at most 4.4 cycles a vector | 4.154 cycles a vector, 80.4 % of vectors at their cap, bit-exact | `make test` (`top_rate_ul_8x64`) |
+| uplink, 4 layers 64-QAM, T 8, base budget 24, credit limit 8, channels at 8 dB SNR, otherwise the same | at most 2.2 | 2.159, 70.9 % at their cap, bit-exact | `make test` (`top_rate_ul_4x64`) |
+| uplink, 8 layers 64-QAM, 32 antennas, T 16, base budget 48, a channel every 96 vectors, every fourth channel at 12 dB SNR and the others at three times its amplitude, no backpressure, 8,192 vectors | none specified | credit limit 48: 4.910 cycles a vector, longest reorder slot hold 711 cycles; credit limit 0: 4.072; bit-exact | `make test` (`top_rate_ul_8x64_weak_groups`, `top_rate_ul_8x64_weak_groups_no_credit`) |
 | downlink, 8 layers, 32 antennas, 16,384 vectors | at most 4.4 | 4.025, bit-exact | `make test` (`top_rate_dl_8`) |
 | longest reorder slot hold in the uplink rate runs | at most 0.8 x 128 vector periods (450.56 and 225.28 cycles) | 435 at 8 layers (vector 11,348); 226 at 4 layers (vector 8,634, above, see known issues) | `make test` (`top_slot_hold_ul_8x64`, `top_slot_hold_ul_4x64`) |
 | LLR accuracy, T = 16 no cap, 4 layers 16-QAM at 3 dB, 8 antennas, rho = N0, LLR scale 8 a nat, clip 127, 10,000 vectors | at least 99 % of LLRs within 2 LSB of floating-point max-log; hard decisions equal to floating-point ML on at least 99.9 % of vectors | 100.000 % within 2 LSB; 99.99 % of hard decisions; 163.6 nodes a vector | `make accuracy-full` (`top_accuracy_16qam_3db`) |
@@ -114,7 +115,8 @@ step.
 | stress runs: both directions with every fault kind at random positions, resets in traffic, egress held for thousands of cycles, descriptor fields at their extremes, channel groups of 127 to 129, credit limits 0 to 65535, completion ring full, descriptor ring wrapping past sequence 255 | bit-exact with the model, no watchdog expiry | 8 of 8 cases pass | `make test` (`top_stress_*`) |
 | regularized uplink metric against floating point, rho = N0, mixed QPSK and 256-QAM | below 1 LLR LSB | 0.311 LSB (seed 1); 0.390 LSB over rho from 0.01 to 100 N0, two noise levels and three modulation mixes | `make model-selftest` |
 | Gram and Cholesky, 8 layers 32 antennas (4 layers) | at most 384 (192) cycles a channel | 324 (177) | `make test` (`unit_gram_chol_tolerance`) |
-| precoder EVM against a floating-point regularized zero-forcing precoder, condition number up to 30 | at most -40 dB | -60.1 dB worst | `make test` (`unit_linear`) |
+| precoder EVM against a floating-point regularized zero-forcing precoder, condition number up to 30, symbols of 16,384 LSB rms | at most -40 dB | -60.1 dB worst | `make test` (`unit_linear`) |
+| same, 8 layers, 32 antennas, condition number 30, symbols of 640 LSB rms, the smallest for which the figure is given | at most -40 dB | -42.6 dB; -35.3 dB at 256 LSB rms, which is not checked | `make test` (`unit_linear`) |
 | Gram and Cholesky results against the reference model, 217 channels | bit-exact | bit-exact | `make test` (`unit_gram_chol_exact`) |
 | engine against fixed-point exhaustive ML and clipped max-log with no cap | equal | equal | `make test` (`unit_tse_big`) |
 | a priori, uplink 8 layers 64-QAM, 32 antennas, budget 48, channel every 96 vectors, 16,384 vectors, a priori stream always valid, a priori information 0.5 | at most 4.4 cycles a vector | extrinsic 4.129, 100.0 % of vectors at their cap, longest slot hold 326 cycles (bound 450.56); posterior 4.132, 97.7 % at their cap, hold 400; bit-exact | `make test` (`top_prior_rate_ul_8x64_*`, `top_prior_slot_hold_ul_8x64_*`) |
