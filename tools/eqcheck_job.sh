@@ -6,11 +6,14 @@
 # its inputs in in/. EQCHECK_THREADS and EQCHECK_BUDGET_S (wall seconds)
 # override 4 and 1800. EQCHECK_HINTS names the hints folder (in/st by
 # default); set it empty for a part, whose netlist the stages do not hold.
+# EQCHECK_CLOCKS lists the clocks (clk_i by default); set it empty for a part
+# without registers, because a clock that the golden lacks is refused.
 set -euo pipefail
 
 unit=$1
 shift
 hints=${EQCHECK_HINTS-in/st}
+clocks=${EQCHECK_CLOCKS-clk_i}
 
 echo "input_paths:"
 echo "  - ['in/ref.v', 'in/ref.v.boxes']"
@@ -25,7 +28,9 @@ echo "liberty_files: [$libs]"
 echo "mode: replace"
 echo "golden_x: free"
 echo "coarse_cells: true"
-echo "clock: ['clk_i']"
+if [ -n "$clocks" ]; then
+  echo "clock: [$(echo "$clocks" | sed "s/[^ ][^ ]*/'&'/g; s/ /, /g")]"
+fi
 if [ -n "$hints" ]; then
   echo "hints: ['$hints']"
 fi

@@ -31,7 +31,7 @@ export KUR_SYN_DIR := $(PD_ROOT)/syn
 
 # Modules that a unit keeps as parts, from its layout settings, and those of
 # them that stay inside the top part of its equivalence check
-unit_parts = $(strip $(shell sed -n 's/^export SYNTH_KEEP_MODULES *= *//p' syn/$(1)/config.mk 2>/dev/null))
+unit_parts = $(strip $(shell sed -n 's/^export SYNTH_KEEP_MODULES *+*= *//p' syn/$(1)/config.mk 2>/dev/null))
 unit_inline = $(strip $(shell sed -n 's/^EQUIVALENCE_IN_TOP *= *//p' syn/$(1)/config.mk 2>/dev/null))
 
 unit_dir = $(PD_BUILD)/unit/$(1)
@@ -78,27 +78,26 @@ $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 	@cat $(call unit_dir,$*)/wns.txt
 	$(if $(call unit_parts,$*),$(call part_references,$*))
 
-# References of a unit's parts: each kept module alone, and the top with the
-# other parts as black boxes. A part that takes a type parameter cannot be a
-# box (SV-037), so it stays inside the top part and is proved alone as well.
+# References of a unit's parts: each kept module and the top, with the other
+# parts as black boxes, so that a part that holds parts is proved on its own
+# logic alone. A part that takes a type parameter cannot be a box (SV-037), so
+# it stays inside the top part and is proved alone as well.
 # $(1) unit
 define part_references
 	@echo "synth: references of the parts of $(1)"
-	for part in $(call unit_parts,$(1)); do \
+	for part in $(1) $(call unit_parts,$(1)); do \
+		boxes=""; \
+		for other in $(filter-out $(call unit_inline,$(1)),$(call unit_parts,$(1))); do \
+			test $$other = $$part || boxes="$$boxes $$other"; \
+		done; \
 		mkdir -p $(call unit_dir,$(1))/parts/$$part/in; \
 		gatesyn ref --top $$part --lib "$(SLOW_LIBS)" -D KUR_RAM_MACROS -D SYNTHESIS \
+			$${boxes:+--blackbox "$$boxes"} \
 			--findings $(call unit_dir,$(1))/parts/$$part/in/ref.found \
 			-o $(call unit_dir,$(1))/parts/$$part/in/ref.v -f $(TOP_LIST) \
 			> $(call unit_dir,$(1))/parts/$$part/ref.log 2>&1 || \
 			{ tail -n 5 $(call unit_dir,$(1))/parts/$$part/ref.log; exit 1; }; \
 	done
-	mkdir -p $(call unit_dir,$(1))/parts/$(1)/in
-	gatesyn ref --top $(1) --lib "$(SLOW_LIBS)" -D KUR_RAM_MACROS -D SYNTHESIS \
-		--blackbox "$(filter-out $(call unit_inline,$(1)),$(call unit_parts,$(1)))" \
-		--findings $(call unit_dir,$(1))/parts/$(1)/in/ref.found \
-		-o $(call unit_dir,$(1))/parts/$(1)/in/ref.v -f $(TOP_LIST) \
-		> $(call unit_dir,$(1))/parts/$(1)/ref.log 2>&1 || \
-		{ tail -n 5 $(call unit_dir,$(1))/parts/$(1)/ref.log; exit 1; }
 endef
 
 # Layout under the stock flow
@@ -163,32 +162,47 @@ define prove_flat
 endef
 
 # One job a part, each on its own modules of the netlist: a kept module alone,
-# or the top with the parts that stay inside it. The first line of the result
-# names every part, so that a part left without a verdict fails the check.
+# or the top with the parts that stay inside it. A kept module that synthesis
+# wrote in variants (part$1 ..) has one job a variant against the part's
+# reference, and instances of a variant are read as the part's box. The first
+# line of the result names every job, so that one left without a verdict
+# fails the check.
 # $(1) unit, $(2) netlist, $(3) result file
 define prove_parts
-	echo "equivalence parts: $(1) $(call unit_parts,$(1))" > $(3)
+	jobs=$$(tools/part_netlist.py list $(2) --parts $(1) $(call unit_parts,$(1))) || exit 1; \
+	echo "equivalence parts:" $$jobs > $(3); \
 	status=0; \
-	for part in $(1) $(call unit_parts,$(1)); do \
+	for job in $$jobs; do \
+		part=$${job%%\$$*}; \
 		dir=$(call unit_dir,$(1))/parts/$$part; \
-		modules=" $$part "; \
-		test $$part = $(1) && modules=" $(1) $(call unit_inline,$(1)) "; \
-		awk -v modules="$$modules" \
-			'/^module /{name = $$2; sub(/\(.*/, "", name); \
-				inside = index(modules, " " name " ") > 0} \
-			inside {print} /^endmodule/ {inside = 0}' \
-			$(2) > $$dir/in/net.v; \
-		EQCHECK_HINTS= tools/eqcheck_job.sh $$part $(SLOW_LIBS) > $$dir/eq.yaml; \
-		echo "eqcheck: part $$part ($$(grep -c '^module' $$dir/in/net.v) modules)"; \
-		(cd $$dir && eqcheck --config eq.yaml > eq.out 2>&1); \
-		code=$$?; grep "Verdict" $$dir/eq.out; \
+		modules=$$job; \
+		test $$part = $(1) && modules="$(1) $(call unit_inline,$(1))"; \
+		if test $$job != $$part; then \
+			mkdir -p $$dir/variant_$${job##*\$$}/in; \
+			cp $$dir/in/ref.v $$dir/in/ref.v.boxes $$dir/variant_$${job##*\$$}/in/; \
+			dir=$$dir/variant_$${job##*\$$}; \
+		fi; \
+		echo "eqcheck: part $$job (modules $$modules)"; \
+		if tools/part_netlist.py cut $(2) $$modules --parts $(call unit_parts,$(1)) \
+				> $$dir/in/net.v; then \
+			clocks=clk_i; \
+			grep -q '^ *input clk_i;' $$dir/in/ref.v || clocks=; \
+			EQCHECK_HINTS= EQCHECK_CLOCKS=$$clocks \
+				tools/eqcheck_job.sh $$part $(SLOW_LIBS) > $$dir/eq.yaml; \
+			(cd $$dir && /usr/bin/time -f "%e s, %M kB" -o time.txt \
+				eqcheck --config eq.yaml > eq.out 2>&1); \
+			code=$$?; grep "Verdict" $$dir/eq.out; \
+			echo "eqcheck: part $$job took $$(cat $$dir/time.txt)"; \
+		else \
+			code=1; \
+		fi; \
 		case $$code in \
 			0) result=proved ;; \
 			2) result=undecided ;; \
 			*) result=failed ;; \
 		esac; \
 		test $$code -eq 0 || status=1; \
-		echo "equivalence $$part: $$result (exit $$code)" >> $(3); \
+		echo "equivalence $$job: $$result (exit $$code)" >> $(3); \
 	done; \
 	cat $(3); \
 	exit $$status
