@@ -69,18 +69,35 @@ def count_drc(path):
     return violations
 
 
-def read_equivalence(path):
+def kept_modules(unit):
+    """Parts that the unit's layout settings keep, from SYNTH_KEEP_MODULES."""
+    config = Path(__file__).resolve().parent / unit / "config.mk"
+    if not config.is_file():
+        return []
+    parts = []
+    for line in config.read_text().splitlines():
+        match = re.match(r"^export SYNTH_KEEP_MODULES *\+?= *(.*)$", line)
+        if match:
+            parts += match.group(1).split()
+    return parts
+
+
+def read_equivalence(path, unit):
     """One verdict for the unit, or one a part under a line that names the parts."""
     if not path.is_file():
         raise CheckError("equivalence result missing")
     lines = path.read_text().strip().splitlines()
+    parts = kept_modules(unit)
     match = re.fullmatch(r"equivalence: (proved|failed|undecided)( .*)?", lines[0] if lines else "")
-    if match and len(lines) == 1:
+    if match and len(lines) == 1 and not parts:
         return match.group(1)
     match = re.fullmatch(r"equivalence parts: (\S+( \S+)*)", lines[0] if lines else "")
     if not match:
         raise CheckError(f"equivalence result unparsed: '{lines[0] if lines else ''}'")
     verdicts = {name: "missing" for name in match.group(1).split()}
+    # Every part of the settings needs a verdict, whatever the result lists
+    for name in [unit] + parts:
+        verdicts.setdefault(name, "missing")
     for line in lines[1:]:
         match = re.fullmatch(r"equivalence (\S+): (proved|failed|undecided) \(exit \d+\)", line)
         if not match or match.group(1) not in verdicts:
@@ -134,7 +151,7 @@ def check_unit(unit, build):
         failures.append(str(error))
 
     try:
-        equivalence = read_equivalence(flow / "equivalence.txt")
+        equivalence = read_equivalence(flow / "equivalence.txt", unit)
         if equivalence != "proved":
             failures.append(f"equivalence {equivalence}")
     except CheckError as error:

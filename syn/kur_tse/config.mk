@@ -12,10 +12,13 @@ export CORE_UTILIZATION = 40
 export SKIP_INCREMENTAL_REPAIR = 1
 export HOLD_SLACK_MARGIN = 10
 
-# Keep the five parts as modules with their ports through synthesis and
-# layout, so that the equivalence check proves them one at a time
+# Keep the five parts and the modules inside the cancellation and update
+# parts as modules with their ports through synthesis and layout, so that the
+# equivalence check proves them one at a time. The cancellation and update
+# parts were not decided in 1,200 s as a whole.
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_KEEP_MODULES = kur_tse_ctx kur_tse_step kur_tse_record kur_tse_cancel kur_tse_update
+export SYNTH_KEEP_MODULES += kur_tse_cost kur_tse_prior kur_tse_slice kur_tse_corner kur_tse_nearest kur_tse_leaf
 export OPENROAD_HIERARCHICAL = 1
 
 # Parts proved inside the top part as well as alone, because they take type
