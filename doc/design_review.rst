@@ -8,7 +8,8 @@ or run that covers it. Each test named is in ``dv/tests/regression.list``.
 Rows 13 to 17 came from a second reading of the plan, and row 18 was found in
 the unit constraints after release 1.0. Rows 19 to 27 came from the review of
 the plan for a priori LLRs, and rows 28 and 29 were found while that mode was
-specified. Row 30 was found in the engine's layout after release 1.1.
+specified. Row 30 was found in the engine's layout after release 1.1, and
+rows 31 to 33 in a later reading of the design and its constraints.
 
 .. list-table::
    :header-rows: 1
@@ -316,3 +317,37 @@ specified. Row 30 was found in the engine's layout after release 1.1.
        ``top_corner_result_fifo_full``, the rate and slot-hold runs,
        ``make pnr-kur_tse`` and the layouts of the other units
        (``syn/README.rst``, Layout)
+   * - 31
+     - A downlink job aborted just after its last channel's final broadcast
+       row closes while the MAC array's weight loader still reads that
+       channel from the H store, because the job's close takes its
+       preprocessing idle flag from the context store, which counts no load
+       running or able to start. The next job then starts with the linear
+       path busy.
+     - moderate
+     - The loader reports idle only with no load running and none able to
+       start (``load_idle_o``), and the context store's idle flag waits for
+       it (:doc:`linear_path`). A new assertion in the job unit states that
+       nothing runs once the close condition has held.
+     - ``top_abort_sweep_last_channel`` (abort swept around the end of the
+       last channel's preprocessing, downlink and uplink shapes)
+   * - 32
+     - The release of the synchronized reset was a false path in every unit
+       run, so no layout checked recovery or removal at the unit's reset
+       registers, though the release leaves a register of the top level on
+       a clock edge.
+     - serious
+     - The false path stays on the block port only. Every unit's ``rst_ni``
+       has a crossing row (``reset_release``), and the sign-off reports and
+       checks recovery and removal at both corners (``syn/README.rst``).
+     - ``make pnr-<unit>``; the MAC array and the engine are not laid out
+       again yet (README, Known issues)
+   * - 33
+     - The register-file macro has one typical-corner table, read at both
+       WC and BC, so every macro path was timed with typical arcs.
+     - moderate
+     - The macro arcs are derated at each corner from the spread of the
+       kit's own register between TT and that corner, with margins on the
+       macro's setup and hold checks (``syn/macro_corners.tcl``).
+     - ``make pnr-<unit>`` of the units with macros; the engine is not laid
+       out again yet

@@ -169,7 +169,7 @@ module kur_axis_source
       request  = axis_req_o;
       accepted = axis_req_o.tvalid && axis_rsp_i.tready;
 
-      // The block leaves reset on the second edge after the release and has
+      // The block leaves reset on the third edge after the release and has
       // no job then, so a beat from the first cycle must still be waiting
       if (first_cycle_waiting && edges_since_release == 1) begin
         if (accepted)
@@ -247,7 +247,7 @@ module kur_axis_source
     end
   end
 
-  // Protocol assertions on the block. The block leaves reset on the second
+  // Protocol assertions on the block. The block leaves reset on the third
   // rising edge after rst_ni rises, so the first edge after the release must
   // still see tready low.
 `ifndef SYNTHESIS

@@ -129,9 +129,9 @@ step.
 | RTL line and branch coverage over the regression and unit benches | at least 90 % | 97.8 % of lines and 96.0 % of branches before exclusions; 99.6 % and 99.4 % after 84 excluded points, each with its reason; 80 of 80 cover points hit, 11 of them on the a priori mode (skip, widened visit, empty record, start staged in a path's last step, codes 9 to 11, dropped older frame, full FIFO, extrinsic and posterior output) | `make coverage` |
 | proofs of the dispatcher, ledger and reorder buffer (4-entry buffer, 2 engines), with plain and a priori jobs (FIFO head, pop, hand-off of la and a_max, slot-store write) | pass | safety and progress pass bounded at 16 cycles and every cover is reached within 12 (`make formal`, 219 s on a loaded machine, 187 s without the a priori part, and 692 s at a load average of 21 to 33 for the last run, whose safety task took as long as the previous harness's run beside it); safety proved unbounded by k-induction, and the hand-off and release bounds (6 and 5 cycles) proved by k-induction at depth 8 from every reachable state of the prompt environment (`make formal-induction`, 462 s at a load average of about 20: 441 s safety, 20 s progress) | `make formal`, `make formal-induction` |
 | one-line RTL faults | every row killed, proved or one of two waivers | 32 killed, 10 proved, 2 waived, 2 removed, none open (14 rows on the a priori lines: 10 killed, two of them after checks were added to the a priori unit bench and the engine bench, and 4 proved, one of them on a wrapper that limits the path index to the values its parent drives); the proof method caught 7 of 7 control faults | `make mutants` |
-| CI run time, `.ci/run` on a clean clone with an empty HOME | at most 45 minutes on two cores (`taskset -c 0,1`), about 30 on eight | two cores: 2,241 s (37.4 minutes) and 4,437 s of processor time: elab 1, test 1,359 (150 passed, 0 failed, 1 known failure), mutants 881 (44 passed), with formal 484, coverage 288 (99.6 % / 99.4 %, 80 of 80 cover points) and lint 136 beside them, at revision `85721f4`, which differs from this one in documents only. Before the accuracy cases were cut, a two-core run took 3,341 to 4,410 s | `.ci/run` |
+| CI run time, `.ci/run` on a clean clone with an empty HOME | at most 45 minutes on two cores (`taskset -c 0,1`), about 30 on eight | two cores: 2,241 s (37.4 minutes) and 4,437 s of processor time: elab 1, test 1,359 (150 passed, 0 failed, 1 known failure), mutants 881 (44 passed), with formal 484, coverage 288 (99.6 % / 99.4 %, 80 of 80 cover points) and lint 136 beside them, at revision `85721f4`. Later revisions add the abort sweep over the last channel and two rate cases with uneven channel groups, and their two-core time is not given here. Before the accuracy cases were cut, a two-core run took 3,341 to 4,410 s | `.ci/run` |
 | whole block at the ASAP7 slow corner, 3.0 ns, with the a priori mode | no negative slack | 4,735,166 cells (the twelve engines 3,921,240, the a priori unit 10,519); worst setup slack -16 ps by the layout estimate, on registers that drive unit ports against port times that synthesis sets itself (Gram and Cholesky unit `row_o`), so the target fails (see known issues); every path through the ports of the misses met the clock by 421.9 ps or more in a timing of the same netlist across the unit borders, run by hand without wires, and both ends of each met its crossing row in the unit layouts (`syn/README.rst`, Whole block); -557 ps by netlist timing inside the Gram and Cholesky unit, which is pessimistic. Before the a priori mode: 3,743,832 cells, +11 ps | `make synth` |
-| unit layouts, WC and BC corners, 3.0 ns, one engine and every other unit at full size, each against the crossing budgets of `syn/crossings.tcl`, with minimum input delays from the launching unit's clock tree at each corner | every net routed, no DRC, no negative slack, routed netlist equal to RTL | 11 of 12 units pass every check, all laid out again with the per-corner minimum input delays: `kur_dispatch` (93,296 cells, WC 78.5 / 21.0 ps), `kur_soft_output`, `kur_context`, `kur_job`, `kur_stream`, `kur_prior`, `kur_dma`, `kur_regs`, the solver `kur_trisolve` (first layout with its moved solution crossing, 309.3 / 59.1 ps), `kur_gram_chol` (13.5 / 52.4 ps) and `kur_mac_array` (435,384 cells, 43.0 / 53.4 ps); worst passing WC setup slack +13.5 ps (`kur_gram_chol`), worst hold slack +7.1 ps (`kur_context`, BC). The engine with the registered result port (408,444 cells, five parts kept as modules) misses setup at WC by 43.2 ps and hold at BC by 5.0 ps after two attempts, with every net routed and no DRC, and its routed netlist is proved in two of its six parts (see known issues). Figures and revisions in `syn/README.rst`, Layout | `make pnr` (`make pnr-<unit>`) |
+| unit layouts, WC and BC corners, 3.0 ns, one engine and every other unit at full size, each against the crossing budgets of `syn/crossings.tcl`, with minimum input delays from the launching unit's clock tree at each corner, the reset release timed for recovery and removal, and the register-file macro arcs derated per corner | every net routed, no DRC, no negative setup, hold, recovery or removal slack, routed netlist equal to RTL | With the reset release row and the macro derates, 9 units pass every check: `kur_regs`, `kur_dma`, `kur_stream`, `kur_prior`, `kur_soft_output`, `kur_dispatch` (91,477 cells, WC 58.9 / 13.6 ps), `kur_job` and `kur_context` (both with the loader's idle flag), and the solver `kur_trisolve` (188,827 cells, 297.1 / 60.1 ps); worst passing WC setup slack +14.4 ps (`kur_stream`), worst hold or removal slack +6.9 ps (`kur_prior`, BC hold). `kur_gram_chol` misses WC setup by 10.4 ps after two attempts (see known issues). The MAC array (`f5040c1`, 43.0 / 53.4 ps) and the engine (`5da4733`, -43.2 ps WC setup, -5.0 ps BC hold, two of six parts proved) are layouts of earlier constraints and, for the MAC array, earlier RTL (see known issues). Figures and revisions in `syn/README.rst`, Layout | `make pnr` (`make pnr-<unit>`) |
 | block netlist with two engines, from random state: `ul_smoke` (one plain job), `prior_reset_first_beat` (an a priori start marker offered in the first cycle after a reset, then two a priori jobs) and `prior_smoke` (two a priori jobs, extrinsic and posterior output) | egress bit-exact | 33 of 33, 66 of 66 and 34 of 34 checks with the engine's registered result port, egress bit-exact, the first-cycle beat not taken on the edge that ends the reset and taken 87 cycles after it was offered | `make gate-top GATE_SIZE=reduced GATE_CASE=<case>` |
 | block netlist from unknown state, full size and with two engines | every control output known after reset, the a priori port's tready among them | 792 of 792 checks on each (11 control outputs in 72 cycles); 594 of 792 fail on each with the reset held off, the a priori tready in 72 of 72 cycles | `make gate-reset`, `make gate-reset GATE_SIZE=reduced` |
 
@@ -191,6 +191,22 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   its reason, from the register record. Some bits of the Gram and Cholesky
   unit (among them the unused register of its constant program) and the top
   bit of the engine's clip distance could be narrowed and have not been.
+- The layouts with the timed reset release, the macro derates and the
+  loader's idle flag are not complete. `kur_gram_chol` misses WC setup by
+  10.4 ps after two attempts (`make pnr-kur_gram_chol`: -39.3 ps, then
+  -10.4 ps without the repair after global routing). Its misses are the
+  start context inputs (`start_channel_i`, `start_ctx_i`) into `channel_q`
+  and `ctx_q`, behind about 100 ps of BC hold buffers, because the context
+  store launches at 72 ps at BC and the unit's tree reaches those registers
+  at about 182 ps. Moving part of the `cholesky_start_context` row from the
+  context store's launch to the Gram unit's capture was not tried. The MAC
+  array was not laid out again: its layout of `f5040c1` predates the reset
+  release row, the macro derates and its new `load_idle_o` port. The engine
+  was not laid out again either, so its row predates the same constraints
+  and the moved hand-off split. The engine's part split for equivalence
+  (its cancellation and update parts' modules kept as parts, the drivers of
+  unread part ports held in the router) is committed in the layout settings
+  but has no layout result yet.
 - The engine misses its layout after two attempts with the registered
   result port and the per-corner minimum input delays (`make pnr-kur_tse`):
   -120.7 ps at WC with the hold repair after global routing, then -43.2 ps
