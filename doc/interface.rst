@@ -680,7 +680,11 @@ A job proceeds as follows:
    Downlink vectors are precoded and leave in input order.
 4. When the frame's last beat has been accepted on the egress, every read issued
    for the job has returned and preprocessing is idle, the block writes the
-   completion record. The job is then closed.
+   completion record. The job is then closed. Preprocessing counts as idle
+   only once the MAC array has no weight load running and none that can
+   start. A channel published just before an abort therefore holds the
+   close until its load has ended, even if none of its vectors is
+   admitted.
 
 Detection results depend only on the data, the descriptor and the vector's
 position in the job, never on engine timing. :doc:`dispatch` defines the
