@@ -310,9 +310,8 @@ rows 31 to 33 in a later reading of the design and its constraints.
        corner, read by both sides (``syn/README.rst``, Unit constraints).
        The engine keeps five parts as modules through synthesis and layout,
        and each part is proved alone. Not closed: the engine still misses
-       WC setup by 43.2 ps on ``start_i`` behind hold buffers and BC hold by
-       5.0 ps, and four of its six parts are not proved (README, Known
-       issues).
+       WC setup on ``start_i`` behind hold buffers, and the top part of its
+       routed netlist is not proved (README, Known issues).
      - ``unit_tse`` (output stage assertions, wait cases),
        ``top_corner_result_fifo_full``, the rate and slot-hold runs,
        ``make pnr-kur_tse`` and the layouts of the other units
@@ -340,8 +339,8 @@ rows 31 to 33 in a later reading of the design and its constraints.
      - The false path stays on the block port only. Every unit's ``rst_ni``
        has a crossing row (``reset_release``), and the sign-off reports and
        checks recovery and removal at both corners (``syn/README.rst``).
-     - ``make pnr-<unit>``; the MAC array and the engine are not laid out
-       again yet (README, Known issues)
+     - ``make pnr-<unit>``; the MAC array is not laid out again (README,
+       Known issues)
    * - 33
      - The register-file macro has one typical-corner table, read at both
        WC and BC, so every macro path was timed with typical arcs.
@@ -349,5 +348,4 @@ rows 31 to 33 in a later reading of the design and its constraints.
      - The macro arcs are derated at each corner from the spread of the
        kit's own register between TT and that corner, with margins on the
        macro's setup and hold checks (``syn/macro_corners.tcl``).
-     - ``make pnr-<unit>`` of the units with macros; the engine is not laid
-       out again yet
+     - ``make pnr-<unit>`` of the units with macros

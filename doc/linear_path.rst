@@ -443,8 +443,8 @@ no backpressure.
      - -35.3 dB
 
 Quick synthesis of each unit alone at the ASAP7 slow corner with a 3.0 ns
-clock met timing by the synthesis estimate before layout. No layout has been
-run.
+clock met timing by the synthesis estimate before layout. The layout results
+of these units are in ``syn/README.rst`` (Layout).
 
 .. list-table:: Quick synthesis
    :header-rows: 1
