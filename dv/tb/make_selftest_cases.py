@@ -195,21 +195,31 @@ def record_word(code, emitted):
     return (code << 48) | (emitted << 96)
 
 
-def frames(root):
-    case = Case("frames", 21)
-    case.notes.append("Frames taken whole by 'any_frame' groups, each checked against a "
-                      "completion record in memory by check_frame.")
-    case.frame(10, 6)
-    case.frame(11, 4)
-    first = case.egress[:12]
-    second = case.egress[12:]
+def frame_pair(root, name, seed, note, frame_beats, groups, emitted, base, extra_checks=()):
+    """Two looped-back frames, each taken by an 'any_frame' group and checked
+    against its completion record."""
+    case = Case(name, seed)
+    case.notes.append(note)
+    for tag, beats in frame_beats:
+        case.frame(tag, beats)
+
     # The loopback sets TUSER on a frame's first beat, so that beat is exact
-    case.egress = [first[0], "any_frame 3 20", second[0], "any_frame 7 7"]
-    case.memory[0x9000] = record_word(0, 12)
-    case.memory[0x9020] = record_word(0, 8)
-    case.script += ["stream_start", "drain 20000", "check_frame 9000 1 1 8",
-                    "check_frame 9020 1 1 8", "end"]
+    second_start = 2 * frame_beats[0][1]
+    case.egress = [case.egress[0], f"any_frame {groups[0]}",
+                   case.egress[second_start], f"any_frame {groups[1]}"]
+
+    case.memory[0x9000] = record_word(0, emitted[0])
+    case.memory[0x9020] = record_word(0, emitted[1])
+    case.script += ["stream_start", "drain 20000", f"check_frame 9000 {base} 1 8",
+                    f"check_frame 9020 {base} 1 8", *extra_checks, "end"]
     case.write(root)
+
+
+def frames(root):
+    frame_pair(root, "frames", 21,
+               "Frames taken whole by 'any_frame' groups, each checked against a "
+               "completion record in memory by check_frame.",
+               frame_beats=[(10, 6), (11, 4)], groups=["3 20", "7 7"], emitted=[12, 8], base=1)
 
 
 def fail_frame_code(root):
@@ -223,19 +233,11 @@ def fail_frame_code(root):
 
 
 def fail_frame_spread(root):
-    case = Case("fail_frame_spread", 25)
-    case.notes.append("Must fail: both checked frames hold data beats, so the spread check finds "
-                      "no frame closed without them.")
-    case.frame(14, 3)
-    case.frame(15, 2)
-    first = case.egress[:6]
-    second = case.egress[6:]
-    case.egress = [first[0], "any_frame 1 6", second[0], "any_frame 1 6"]
-    case.memory[0x9000] = record_word(0, 5)
-    case.memory[0x9020] = record_word(0, 3)
-    case.script += ["stream_start", "drain 20000", "check_frame 9000 0 1 8",
-                    "check_frame 9020 0 1 8", "check_frame_spread", "end"]
-    case.write(root)
+    frame_pair(root, "fail_frame_spread", 25,
+               "Must fail: both checked frames hold data beats, so the spread check finds "
+               "no frame closed without them.",
+               frame_beats=[(14, 3), (15, 2)], groups=["1 6", "1 6"], emitted=[5, 3], base=0,
+               extra_checks=["check_frame_spread"])
 
 
 def fail_frame_short(root):
