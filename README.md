@@ -131,7 +131,7 @@ step.
 | one-line RTL faults | every row killed, proved or one of two waivers | 32 killed, 10 proved, 2 waived, 2 removed, none open (14 rows on the a priori lines: 10 killed, two of them after checks were added to the a priori unit bench and the engine bench, and 4 proved, one of them on a wrapper that limits the path index to the values its parent drives); the proof method caught 7 of 7 control faults | `make mutants` |
 | CI run time, `.ci/run` on a clean clone with an empty HOME | at most 45 minutes on two cores (`taskset -c 0,1`), about 30 on eight | two cores: 2,241 s (37.4 minutes) and 4,437 s of processor time: elab 1, test 1,359 (150 passed, 0 failed, 1 known failure), mutants 881 (44 passed), with formal 484, coverage 288 (99.6 % / 99.4 %, 80 of 80 cover points) and lint 136 beside them, at revision `85721f4`. Later revisions add the abort sweep over the last channel and two rate cases with uneven channel groups, and their two-core time is not given here. Before the accuracy cases were cut, a two-core run took 3,341 to 4,410 s | `.ci/run` |
 | whole block at the ASAP7 slow corner, 3.0 ns, with the a priori mode | no negative slack | 4,735,166 cells (the twelve engines 3,921,240, the a priori unit 10,519); worst setup slack -16 ps by the layout estimate, on registers that drive unit ports against port times that synthesis sets itself (Gram and Cholesky unit `row_o`), so the target fails (see known issues); every path through the ports of the misses met the clock by 421.9 ps or more in a timing of the same netlist across the unit borders, run by hand without wires, and both ends of each met its crossing row in the unit layouts (`syn/README.rst`, Whole block); -557 ps by netlist timing inside the Gram and Cholesky unit, which is pessimistic. Before the a priori mode: 3,743,832 cells, +11 ps | `make synth` |
-| unit layouts, WC and BC corners, 3.0 ns, one engine and every other unit at full size, each against the crossing budgets of `syn/crossings.tcl`, with minimum input delays from the launching unit's clock tree at each corner, the reset release timed for recovery and removal, and the register-file macro arcs derated per corner | every net routed, no DRC, no negative setup, hold, recovery or removal slack, routed netlist equal to RTL | With the reset release row and the macro derates, 9 units pass every check: `kur_regs`, `kur_dma`, `kur_stream`, `kur_prior`, `kur_soft_output`, `kur_dispatch` (91,477 cells, WC 58.9 / 13.6 ps), `kur_job` and `kur_context` (both with the mended job close), and the solver `kur_trisolve` (188,827 cells, 297.1 / 60.1 ps); worst passing WC setup slack +14.4 ps (`kur_stream`), worst hold or removal slack +6.9 ps (`kur_prior`, BC hold). `kur_gram_chol` misses WC setup by 10.4 ps after two attempts (see known issues). The engine (418,195 cells) misses WC setup by 13.9 ps after one attempt with every other check met, and its routed netlist is proved in 16 of its 17 part jobs (see known issues). The MAC array row (`f5040c1`, 43.0 / 53.4 ps) is a layout of earlier constraints and RTL. Figures and revisions in `syn/README.rst`, Layout | `make pnr` (`make pnr-<unit>`) |
+| unit layouts, WC and BC corners, 3.0 ns, one engine and every other unit at full size, each against the crossing budgets of `syn/crossings.tcl`, with minimum input delays from the launching unit's clock tree at each corner, the reset release timed for recovery and removal, and the register-file macro arcs derated per corner | every net routed, no DRC, no negative setup, hold, recovery or removal slack, routed netlist equal to RTL | With the reset release row and the macro derates, 10 units pass every check: `kur_regs`, `kur_dma`, `kur_stream`, `kur_prior`, `kur_soft_output`, `kur_dispatch` (91,477 cells, WC 58.9 / 13.6 ps), `kur_job` and `kur_context` (both with the mended job close), the solver `kur_trisolve` (188,827 cells, 297.1 / 60.1 ps) and the MAC array `kur_mac_array` with its loader idle flag (432,151 cells, 16.9 / 44.0 ps); worst passing WC setup slack +14.4 ps (`kur_stream`), worst hold or removal slack +6.9 ps (`kur_prior`, BC hold). `kur_gram_chol` misses WC setup by 10.4 ps after two attempts (see known issues). The engine (418,195 cells) misses WC setup by 13.9 ps after one attempt with every other check met, and its routed netlist is proved in 16 of its 17 part jobs (see known issues). Figures and revisions in `syn/README.rst`, Layout | `make pnr` (`make pnr-<unit>`) |
 | block netlist with two engines, from random state: `ul_smoke` (one plain job), `prior_reset_first_beat` (an a priori start marker offered in the first cycle after a reset, then two a priori jobs) and `prior_smoke` (two a priori jobs, extrinsic and posterior output) | egress bit-exact | 33 of 33, 66 of 66 and 34 of 34 checks with the engine's registered result port, egress bit-exact, the first-cycle beat not taken on the edge that ends the reset and taken 87 cycles after it was offered | `make gate-top GATE_SIZE=reduced GATE_CASE=<case>` |
 | block netlist from unknown state, full size and with two engines | every control output known after reset, the a priori port's tready among them | 792 of 792 checks on each (11 control outputs in 72 cycles); 594 of 792 fail on each with the reset held off, the a priori tready in 72 of 72 cycles | `make gate-reset`, `make gate-reset GATE_SIZE=reduced` |
 
@@ -199,9 +199,7 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   and `ctx_q`, behind about 100 ps of BC hold buffers, because the context
   store launches at 72 ps at BC and the unit's tree reaches those registers
   at about 182 ps. Moving part of the `cholesky_start_context` row from the
-  context store's launch to the Gram unit's capture was not tried. The MAC
-  array was not laid out again: its layout of `f5040c1` predates the reset
-  release row, the macro derates and its new `load_idle_o` port.
+  context store's launch to the Gram unit's capture was not tried.
 - The engine misses WC setup by 13.9 ps in its layout with the reset
   release row, the macro derates and the hand-off split moved 100 ps towards
   it (`make pnr-kur_tse`, one attempt at this revision; two earlier attempts
