@@ -37,7 +37,7 @@ rows 31 to 33 in a later reading of the design and its constraints.
        regularization is 42 times too strong.
      - serious
      - Form ``D (H^H H + rho I) D`` (:doc:`preprocessing`).
-     - ``model_selftest_full`` (regularized metric against floating point
+     - ``make model-selftest`` (regularized metric against floating point
        within 1 LSB, see row 14), ``top_corner_mixed_qpsk_256qam`` (``rho >
        0`` on mixed modulations, bit-exact) and ``top_accuracy_mixed_20db``
        (``rho = N0`` on the block's egress)
@@ -140,7 +140,7 @@ rows 31 to 33 in a later reading of the design and its constraints.
      - Each level's metric subtracts its rho-weighted symbol energy plus a
        constant; slicing uses the corrected scale ``e_ll``, formed from a
        weight carried in Q2.24 (:doc:`detection`, :doc:`preprocessing`).
-     - ``model_selftest_full`` (regularized metric within 1 LSB of floating
+     - ``make model-selftest`` (regularized metric within 1 LSB of floating
        point, also swept over rho, noise level and modulation mix) and the
        five ``top_accuracy_*`` cases on the block's egress
    * - 15
@@ -291,7 +291,7 @@ rows 31 to 33 in a later reading of the design and its constraints.
      - Penalties are never saturated (below 2^31); only the widening is,
        and the detection chapter says what that costs.
      - ``unit_tse_prior`` (extreme weights), ``model_prior_check`` and the
-       floating-point checks of ``model_selftest_full``
+       floating-point checks of ``make model-selftest``
    * - 30
      - The engine, laid out against its crossings, misses WC setup on
        ``res_o``: the beat leaves the result FIFO's read multiplexer and the

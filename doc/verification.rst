@@ -1429,10 +1429,14 @@ entries on their own, add ``--only TEXT`` to the command that ``make test``
 prints. Such a run replaces the coverage data, and ``make coverage`` refuses
 them until a full ``make test`` has run.
 
-``make test JOBS=2``, from an empty build folder and compiler cache on a
-machine that other jobs kept busy (load average 14 to 27), took 1,161 s and
-2,994 s of processor time. Of that, 566 s went into building the testbench
-and writing the cases, 543 s into ``model_selftest_full``, 507 s into the
+The regression runs the model's self-test in its quick form
+(``model_selftest``). The full form (``make model-selftest``) took 1,001 s
+of a two-core CI run (``taskset -c 0,1``, with layouts running on the other
+cores), so it runs outside CI with the other long model checks. Before it left the regression, ``make test
+JOBS=2``, from an empty build folder and compiler cache on a machine that
+other jobs kept busy (load average 14 to 27), took 1,161 s and 2,994 s of
+processor time. Of that, 566 s went into building the testbench and writing
+the cases, 543 s into the full self-test, 507 s into the
 thirteen accuracy runs (264 s of it in the eight a priori ones) and 1,378 s
 into the other 129 runs. Before the accuracy cases were cut to their first
 jobs, a run through ``dv/run_tests.py --jobs 2`` after ``make tb cases``
