@@ -684,7 +684,8 @@ A job proceeds as follows:
    only once the MAC array has no weight load running and none that can
    start. A channel published just before an abort therefore holds the
    close until its load has ended, even if none of its vectors is
-   admitted.
+   admitted. The close waits for every read outstanding on the AXI read
+   port, so a fetch of the next descriptor in flight delays it as well.
 
 Detection results depend only on the data, the descriptor and the vector's
 position in the job, never on engine timing. :doc:`dispatch` defines the

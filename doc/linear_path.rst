@@ -197,8 +197,9 @@ The H store is one 128 by 256-bit array, row ``32 * ctx + a``. Its read port
 serves the Gram and Cholesky unit and the MAC array bank loader, the two
 alternating when both request. Read data returns one cycle after the grant
 with a valid for the requester. ``idle_o`` is high when no fetch is
-outstanding, no channel waits to start or is being factorized, no read is in
-flight and the MAC array reports its bank loader idle (``bank_idle_i``). The
+outstanding, no channel is due for allocation, waits to start or is being
+factorized, no read is in flight, no broadcast row or channel error is being
+sent and the MAC array reports its bank loader idle (``bank_idle_i``). The
 job unit closes a job only while ``idle_o`` is high.
 
 MAC array
