@@ -29,3 +29,65 @@ foreach net [[ord::get_db_block] getNets] {
   incr held
 }
 puts "keep_modules: $held port nets without loads held"
+
+# Find whether a net inside a module reaches a cell input, there or in a
+# module below
+proc keep_modules_read {modnet} {
+  if {$modnet eq "NULL"} {
+    return 0
+  }
+  foreach iterm [$modnet getITerms] {
+    if {[$iterm getIoType] ne "OUTPUT"} {
+      return 1
+    }
+  }
+  if {[llength [$modnet getModBTerms]] > 1} {
+    return 1
+  }
+  foreach moditerm [$modnet getModITerms] {
+    set port [$moditerm getChildModBTerm]
+    if {$port ne "NULL" && [$port getIoType] ne "OUTPUT" &&
+        [keep_modules_read [$port getModNet]]} {
+      return 1
+    }
+  }
+  return 0
+}
+
+# Hold the nets that enter a part input that the part does not read. The
+# setup repair, when it splits such a net for its other loads, can leave the
+# branch to the unread port without a driver, and the equivalence check then
+# refuses the part above it (candidate-undriven-net). The unit's own input
+# nets stay free, because the reset net needs the buffer tree that the repair
+# builds for recovery and removal.
+set unread 0
+set largest 0
+set free_ports 0
+foreach modinst [[ord::get_db_block] getModInsts] {
+  foreach moditerm [$modinst getModITerms] {
+    set port [$moditerm getChildModBTerm]
+    if {$port eq "NULL" || [$port getIoType] ne "INPUT" ||
+        [keep_modules_read [$port getModNet]]} {
+      continue
+    }
+    set outside [$moditerm getModNet]
+    if {$outside eq "NULL"} {
+      continue
+    }
+    set net [$outside findRelatedNet]
+    if {$net eq "NULL"} {
+      error "keep_modules: no net reaches [$modinst getHierarchicalName]/[$port getName]"
+    }
+    if {[llength [$net getBTerms]] > 0} {
+      incr free_ports
+      continue
+    }
+    if {![$net isDoNotTouch]} {
+      $net setDoNotTouch 1
+      incr unread
+      set largest [expr {max($largest, [llength [$net getITerms]] - 1)}]
+    }
+  }
+}
+puts "keep_modules: $unread nets into unread part inputs held, up to $largest loads each;\
+  $free_ports unread part inputs on unit inputs left free"
