@@ -531,12 +531,13 @@ crossing solution_ready -wire near -launch 1200 -capture 1650 \
 # logic (about 850 ps), which the two result rows leave 900 ps for.
 # The engine's tree starts well after the dispatcher's earliest launch, so
 # its hand-off register sits behind some 500 ps of hold buffers at WC. The
-# two start rows therefore give the engine 100 ps beyond the register and
-# enable shares, taken from the dispatcher's launch.
+# start rows therefore give the engine more than the register and enable
+# shares, taken from the dispatcher's launch: 100 ps for the grant and 200 ps
+# for the vector.
 crossing engine_start_valid -wire far -launch 2050 -capture 450 \
   -from {kur_dispatch start_valid_o*} \
   -to {kur_tse start_valid_i}
-crossing engine_start -wire far -launch 2300 -capture 200 \
+crossing engine_start -wire far -launch 2200 -capture 300 \
   -from {kur_dispatch start_o*} \
   -to {kur_tse start_i*}
 crossing engine_ready -wire far -launch large_register -capture 1750 \
