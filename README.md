@@ -131,7 +131,7 @@ step.
 | one-line RTL faults | every row killed, proved or one of two waivers | 32 killed, 10 proved, 2 waived, 2 removed, none open (14 rows on the a priori lines: 10 killed, two of them after checks were added to the a priori unit bench and the engine bench, and 4 proved, one of them on a wrapper that limits the path index to the values its parent drives); the proof method caught 7 of 7 control faults | `make mutants` |
 | CI run time, `.ci/run` on a clean clone with an empty HOME | at most 45 minutes on two cores (`taskset -c 0,1`), about 30 on eight | two cores: 2,241 s (37.4 minutes) and 4,437 s of processor time: elab 1, test 1,359 (150 passed, 0 failed, 1 known failure), mutants 881 (44 passed), with formal 484, coverage 288 (99.6 % / 99.4 %, 80 of 80 cover points) and lint 136 beside them, at revision `85721f4`. Later revisions add the abort sweep over the last channel and two rate cases with uneven channel groups, and their two-core time is not given here. Before the accuracy cases were cut, a two-core run took 3,341 to 4,410 s | `.ci/run` |
 | whole block at the ASAP7 slow corner, 3.0 ns, with the a priori mode | no negative slack | 4,735,166 cells (the twelve engines 3,921,240, the a priori unit 10,519); worst setup slack -16 ps by the layout estimate, on registers that drive unit ports against port times that synthesis sets itself (Gram and Cholesky unit `row_o`), so the target fails (see known issues); every path through the ports of the misses met the clock by 421.9 ps or more in a timing of the same netlist across the unit borders, run by hand without wires, and both ends of each met its crossing row in the unit layouts (`syn/README.rst`, Whole block); -557 ps by netlist timing inside the Gram and Cholesky unit, which is pessimistic. Before the a priori mode: 3,743,832 cells, +11 ps | `make synth` |
-| unit layouts, WC and BC corners, 3.0 ns, one engine and every other unit at full size, each against the crossing budgets of `syn/crossings.tcl`, with minimum input delays from the launching unit's clock tree at each corner, the reset release timed for recovery and removal, and the register-file macro arcs derated per corner | every net routed, no DRC, no negative setup, hold, recovery or removal slack, routed netlist equal to RTL | With the reset release row and the macro derates, 9 units pass every check: `kur_regs`, `kur_dma`, `kur_stream`, `kur_prior`, `kur_soft_output`, `kur_dispatch` (91,477 cells, WC 58.9 / 13.6 ps), `kur_job` and `kur_context` (both with the mended job close), and the solver `kur_trisolve` (188,827 cells, 297.1 / 60.1 ps); worst passing WC setup slack +14.4 ps (`kur_stream`), worst hold or removal slack +6.9 ps (`kur_prior`, BC hold). `kur_gram_chol` misses WC setup by 10.4 ps after two attempts (see known issues). The engine (418,195 cells) misses WC setup by 13.9 ps after one attempt with every other check met, and its routed netlist is proved in 16 of its 17 part jobs (see known issues). The MAC array row (`f5040c1`, 43.0 / 53.4 ps) is a layout of earlier constraints and RTL. Figures and revisions in `syn/README.rst`, Layout | `make pnr` (`make pnr-<unit>`) |
+| unit layouts, WC and BC corners, 3.0 ns, one engine and every other unit at full size, each against the crossing budgets of `syn/crossings.tcl`, with minimum input delays from the launching unit's clock tree at each corner, the reset release timed for recovery and removal, and the register-file macro arcs derated per corner | every net routed, no DRC, no negative setup, hold, recovery or removal slack, routed netlist equal to RTL | With the reset release row and the macro derates, 9 units pass every check: `kur_regs`, `kur_dma`, `kur_stream`, `kur_prior`, `kur_soft_output`, `kur_dispatch` (91,477 cells, WC 58.9 / 13.6 ps), `kur_job` and `kur_context` (both with the mended job close), and the solver `kur_trisolve` (188,827 cells, 297.1 / 60.1 ps); worst passing WC setup slack +14.4 ps (`kur_stream`), worst hold or removal slack +6.9 ps (`kur_prior`, BC hold). `kur_gram_chol` misses WC setup by 10.4 ps after two attempts (see known issues). The engine (415,175 cells, `503f248`) misses WC setup after two attempts: -66.8 ps and -2.4 ps of BC hold by the make target, whose sign-off lacks most of the engine's wires, and -17.1 ps with BC hold met (14.7 ps) in a timing by hand with every wire; every net is routed with no DRC, recovery and removal are met, and its routed netlist is proved in all 17 part jobs (see known issues). The MAC array row (`f5040c1`, 43.0 / 53.4 ps) is a layout of earlier constraints and RTL. Figures and revisions in `syn/README.rst`, Layout | `make pnr` (`make pnr-<unit>`) |
 | block netlist with two engines, from random state: `ul_smoke` (one plain job), `prior_reset_first_beat` (an a priori start marker offered in the first cycle after a reset, then two a priori jobs) and `prior_smoke` (two a priori jobs, extrinsic and posterior output) | egress bit-exact | 33 of 33, 66 of 66 and 34 of 34 checks with the engine's registered result port, egress bit-exact, the first-cycle beat not taken on the edge that ends the reset and taken 87 cycles after it was offered | `make gate-top GATE_SIZE=reduced GATE_CASE=<case>` |
 | block netlist from unknown state, full size and with two engines | every control output known after reset, the a priori port's tready among them | 792 of 792 checks on each (11 control outputs in 72 cycles); 594 of 792 fail on each with the reset held off, the a priori tready in 72 of 72 cycles | `make gate-reset`, `make gate-reset GATE_SIZE=reduced` |
 
@@ -202,22 +202,21 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   context store's launch to the Gram unit's capture was not tried. The MAC
   array was not laid out again: its layout of `f5040c1` predates the reset
   release row, the macro derates and its new `load_idle_o` port.
-- The engine misses WC setup by 13.9 ps in its layout with the reset
-  release row, the macro derates and the hand-off split moved 100 ps towards
-  it (`make pnr-kur_tse`, one attempt at this revision; two earlier attempts
-  under the old split gave -120.7 and -43.2 ps). BC hold, recovery and
-  removal are met, every net is routed and there is no DRC. The miss is
-  still `start_i` into the hand-off register behind hold buffers, because
-  the engine's tree reaches its registers well after the dispatcher's
-  earliest clock arrival, which sets the minimum input delay. Not tried: a
-  minimum input delay from the launching registers of each row rather than
-  the unit's earliest sink, and a hold margin for the macro pins alone.
-- The engine's routed netlist is proved equal to its RTL in 16 of its 17
-  part jobs (eleven kept modules, copies proved one by one). The top part
-  is refused, because the router's setup repair split a net into an input
-  bit that `u_update` does not read and left that branch without a driver.
-  The hold that the router keeps on nets with no load does not cover a net
-  split later (`syn/README.rst`, Known issues).
+- The engine misses WC setup after two attempts (`make pnr-kur_tse`). The
+  layout at `503f248` gives -66.8 ps at WC and -2.4 ps of hold at BC in the
+  make target's sign-off, and -17.1 ps at WC with every other check met in
+  a timing by hand with every wire (next item). The first attempt, at
+  `f5db0aa`, gave -13.9 ps in the same sign-off and was not timed with its
+  wires. The misses end at the hand-off register `u_step.start_q` and start
+  at the grant `start_valid_i`, behind hold buffers that the vector
+  `start_i` needs at BC and that the router placed after the register's
+  enable multiplexer. The vector's row was moved 100 ps and then 200 ps
+  towards the engine. Moving the grant's row too was not tried.
+- The sign-off of the engine's layout (`syn/signoff.tcl`) finds no
+  parasitics for most of its nets, whose names carry the path of their part,
+  and times them with their pin loads alone. The timing with every wire was
+  run by hand and has no make target. The layouts of the other units were
+  not checked for the same fault (`syn/README.rst`, Known issues).
 - Searches with no cap at 4-layer 16-QAM and 3 dB run at about 73 cycles a
   vector against 13.6 from the engines' node rate alone. No rate is
   specified for uncapped searches. The likely cause, not measured, is the
@@ -300,7 +299,8 @@ both listed in the known issues: the whole-block synthesis by 16 ps by the
 layout estimate, on port times that synthesis sets itself, and the engine's
 layout by 43.2 ps at WC and 5.0 ps of hold at BC, whose routed netlist is
 proved equal to its RTL in two of its six parts only. Since the release the
-engine's layout misses by 13.9 ps at WC and its netlist is proved in 16 of
-17 part jobs, and the Gram and Cholesky unit misses by 10.4 ps under the
-timed reset release (see known issues). Not run for the
+engine's layout misses by 17.1 ps at WC with every wire (66.8 ps in the
+make target's sign-off) and its netlist is proved in all 17 part jobs, and
+the Gram and Cholesky unit misses by 10.4 ps under the timed reset release
+(see known issues). Not run for the
 release: the top-level case on the full-size netlist.
