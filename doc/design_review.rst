@@ -309,9 +309,9 @@ rows 31 to 33 in a later reading of the design and its constraints.
        earliest clock arrival plus the fastest clock-to-output at each
        corner, read by both sides (``syn/README.rst``, Unit constraints).
        The engine keeps five parts as modules through synthesis and layout,
-       and each part is proved alone. Not closed: the engine still misses
-       WC setup on ``start_i`` behind hold buffers, and the top part of its
-       routed netlist is not proved (README, Known issues).
+       and each part is proved alone, all 17 jobs of its routed netlist
+       included. Not closed: the engine still misses WC setup on
+       ``u_step.start_q`` behind hold buffers (README, Known issues).
      - ``unit_tse`` (output stage assertions, wait cases),
        ``top_corner_result_fifo_full``, the rate and slot-hold runs,
        ``make pnr-kur_tse`` and the layouts of the other units
@@ -339,8 +339,7 @@ rows 31 to 33 in a later reading of the design and its constraints.
      - The false path stays on the block port only. Every unit's ``rst_ni``
        has a crossing row (``reset_release``), and the sign-off reports and
        checks recovery and removal at both corners (``syn/README.rst``).
-     - ``make pnr-<unit>``; the MAC array is not laid out again (README,
-       Known issues)
+     - ``make pnr-<unit>``
    * - 33
      - The register-file macro has one typical-corner table, read at both
        WC and BC, so every macro path was timed with typical arcs.
