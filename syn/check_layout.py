@@ -24,6 +24,9 @@ PATTERNS = {
     "tree": re.compile(
         r"^signoff: clock tree (-?[\d.]+) to (-?[\d.]+) ps, figure (\d+) ps$"
     ),
+    "parasitics": re.compile(
+        r"^signoff: corner (\w+) parasitics missing on (\d+) drivers, (\d+) of them with loads$"
+    ),
     "verdict": re.compile(r"^signoff: (pass|FAIL) \((\d+) failed checks\)$"),
 }
 
@@ -50,7 +53,7 @@ def read_signoff(path, corner):
     missing = [name for name in PATTERNS if name not in found]
     if missing:
         raise CheckError(f"{path.name}: no {', '.join(missing)} figure")
-    for name in ("slack", "reset"):
+    for name in ("slack", "reset", "parasitics"):
         if found[name][0] != corner:
             raise CheckError(f"{path.name}: corner {found[name][0]}, expected {corner}")
     return found
@@ -142,6 +145,9 @@ def check_unit(unit, build):
             failures.append(f"{corner} no reset pin driven by logic")
         if int(untimed):
             failures.append(f"{corner} {untimed} reset pins without recovery or removal check")
+        _, _, bare = found["parasitics"]
+        if int(bare):
+            failures.append(f"{corner} {bare} drivers with loads have no parasitics")
         early, _, figure = found["tree"]
         if float(early) < float(figure):
             failures.append(

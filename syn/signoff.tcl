@@ -27,6 +27,31 @@ set_propagated_clock [all_clocks]
 read_spef $results/6_final.spef
 
 set failures 0
+
+# Count drivers with loads that the parasitics leave without wires. A net
+# whose names the reader does not match is timed with its pin loads alone,
+# so such a driver fails; an unused output of a cell drives no wire.
+with_output_to_variable annotation {
+  report_parasitic_annotation -report_unannotated
+}
+set listed 0
+set bare 0
+foreach line [split $annotation "\n"] {
+  if {![regexp {^\s+(\S+)$} $line -> name]} {
+    continue
+  }
+  incr listed
+  set net [get_nets -quiet -of_objects [get_pins -quiet $name]]
+  if {$net eq ""} {
+    incr bare
+  } elseif {[llength [get_pins -quiet -of_objects $net -filter "direction==input"]] > 0} {
+    incr bare
+  }
+}
+puts "signoff: corner $corner parasitics missing on $listed drivers, $bare of them with loads"
+if {$bare > 0} {
+  incr failures
+}
 set block [ord::get_db_block]
 set dbu [$block getDefUnits]
 set unit [$block getName]
