@@ -213,8 +213,10 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
 - The sign-off of the engine's layout (`syn/signoff.tcl`) finds no
   parasitics for most of its nets, whose names carry the path of their part,
   and times them with their pin loads alone. The timing with every wire was
-  run by hand and has no make target. The layouts of the other units were
-  not checked for the same fault (`syn/README.rst`, Known issues).
+  run by hand and has no make target. The sign-off now fails on a driver
+  with loads that has no parasitics. That check passed on the dispatcher's
+  layout, was not run on the other flat units and has not yet been run on a
+  layout with parts (`syn/README.rst`, Known issues).
 - Searches with no cap at 4-layer 16-QAM and 3 dB run at about 73 cycles a
   vector against 13.6 from the engines' node rate alone. No rate is
   specified for uncapped searches. The likely cause, not measured, is the
