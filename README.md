@@ -130,10 +130,10 @@ step.
 | proofs of the dispatcher, ledger and reorder buffer (4-entry buffer, 2 engines), with plain and a priori jobs (FIFO head, pop, hand-off of la and a_max, slot-store write) | pass | safety and progress pass bounded at 16 cycles and every cover is reached within 12 (`make formal`, 219 s on a loaded machine, 187 s without the a priori part, and 692 s at a load average of 21 to 33 for the last run, whose safety task took as long as the previous harness's run beside it); safety proved unbounded by k-induction, and the hand-off and release bounds (6 and 5 cycles) proved by k-induction at depth 8 from every reachable state of the prompt environment (`make formal-induction`, 462 s at a load average of about 20: 441 s safety, 20 s progress) | `make formal`, `make formal-induction` |
 | one-line RTL faults | every row killed, proved or one of two waivers | 32 killed, 10 proved, 2 waived, 2 removed, none open (14 rows on the a priori lines: 10 killed, two of them after checks were added to the a priori unit bench and the engine bench, and 4 proved, one of them on a wrapper that limits the path index to the values its parent drives); the proof method caught 7 of 7 control faults | `make mutants` |
 | CI run time, `.ci/run` on a clean clone with an empty HOME | at most 45 minutes on two cores (`taskset -c 0,1`), about 30 on eight | two cores: 2,241 s (37.4 minutes) and 4,437 s of processor time: elab 1, test 1,359 (150 passed, 0 failed, 1 known failure), mutants 881 (44 passed), with formal 484, coverage 288 (99.6 % / 99.4 %, 80 of 80 cover points) and lint 136 beside them, at revision `85721f4`. Later revisions add the abort sweep over the last channel and two rate cases with uneven channel groups, and their two-core time is not given here. Before the accuracy cases were cut, a two-core run took 3,341 to 4,410 s | `.ci/run` |
-| whole block at the ASAP7 slow corner, 3.0 ns, with the a priori mode | no negative slack | 4,735,166 cells (the twelve engines 3,921,240, the a priori unit 10,519); worst setup slack -16 ps by the layout estimate, on registers that drive unit ports against port times that synthesis sets itself (Gram and Cholesky unit `row_o`), so the target fails (see known issues); every path through the ports of the misses met the clock by 421.9 ps or more in a timing of the same netlist across the unit borders, run by hand without wires, and both ends of each met its crossing row in the unit layouts (`syn/README.rst`, Whole block); -557 ps by netlist timing inside the Gram and Cholesky unit, which is pessimistic. Before the a priori mode: 3,743,832 cells, +11 ps | `make synth` |
+| whole block at the ASAP7 slow corner, 3.0 ns, with the a priori mode | no negative slack | 4,749,974 cells (the twelve engines 3,937,608, the a priori unit 10,519) at `da92390`, with the engine's registered result port and the WC macro derate; worst setup slack -27 ps by the layout estimate, on registers that drive unit ports against port times that synthesis sets itself (the engine's `res_o`, then the Gram and Cholesky unit's `row_o` at -14.7 ps), so the target fails (see known issues); at `a243647` (-16 ps) every path through the ports of the misses met the clock by 421.9 ps or more in a timing of that netlist across the unit borders, run by hand without wires, and both ends of each met its crossing row in the unit layouts, and the engine's `res_o` paths were not timed so (`syn/README.rst`, Whole block); -460 ps by netlist timing, from the job unit into the Gram and Cholesky unit, which is pessimistic. Before the a priori mode: 3,743,832 cells, +11 ps | `make synth` |
 | unit layouts, WC and BC corners, 3.0 ns, one engine and every other unit at full size, each against the crossing budgets of `syn/crossings.tcl`, with minimum input delays from the launching unit's clock tree at each corner, the reset release timed for recovery and removal, and the register-file macro arcs derated per corner | every net routed, no DRC, no negative setup, hold, recovery or removal slack, routed netlist equal to RTL | With the reset release row and the macro derates, 9 units pass every check: `kur_regs`, `kur_dma`, `kur_stream`, `kur_prior`, `kur_soft_output`, `kur_dispatch` (91,477 cells, WC 58.9 / 13.6 ps), `kur_job` and `kur_context` (both with the mended job close), and the solver `kur_trisolve` (188,827 cells, 297.1 / 60.1 ps); worst passing WC setup slack +14.4 ps (`kur_stream`), worst hold or removal slack +6.9 ps (`kur_prior`, BC hold). `kur_gram_chol` misses WC setup by 10.4 ps after two attempts (see known issues). The engine (418,195 cells) misses WC setup by 13.9 ps after one attempt with every other check met, and its routed netlist is proved in 16 of its 17 part jobs (see known issues). The MAC array row (`f5040c1`, 43.0 / 53.4 ps) is a layout of earlier constraints and RTL. Figures and revisions in `syn/README.rst`, Layout | `make pnr` (`make pnr-<unit>`) |
-| block netlist with two engines, from random state: `ul_smoke` (one plain job), `prior_reset_first_beat` (an a priori start marker offered in the first cycle after a reset, then two a priori jobs) and `prior_smoke` (two a priori jobs, extrinsic and posterior output) | egress bit-exact | 33 of 33, 66 of 66 and 34 of 34 checks with the engine's registered result port, egress bit-exact, the first-cycle beat not taken on the edge that ends the reset and taken 87 cycles after it was offered | `make gate-top GATE_SIZE=reduced GATE_CASE=<case>` |
-| block netlist from unknown state, full size and with two engines | every control output known after reset, the a priori port's tready among them | 792 of 792 checks on each (11 control outputs in 72 cycles); 594 of 792 fail on each with the reset held off, the a priori tready in 72 of 72 cycles | `make gate-reset`, `make gate-reset GATE_SIZE=reduced` |
+| block netlist with two engines, from random state: `ul_smoke` (one plain job), `prior_reset_first_beat` (an a priori start marker offered in the first cycle after a reset, then two a priori jobs) and `prior_smoke` (two a priori jobs, extrinsic and posterior output) | egress bit-exact | 33 of 33, 66 of 66 and 34 of 34 checks at `da92390`, with the engine's registered result port, egress bit-exact, the first-cycle beat not taken on the edge that ends the reset and taken 87 cycles after it was offered | `make gate-top GATE_SIZE=reduced GATE_CASE=<case>` |
+| block netlist from unknown state, full size and with two engines | every control output known after reset, the a priori port's tready among them | 792 of 792 checks on each (11 control outputs in 72 cycles) at `da92390`; 594 of 792 fail on each with the reset held off, the a priori tready in 72 of 72 cycles | `make gate-reset`, `make gate-reset GATE_SIZE=reduced` |
 
 In the accuracy runs an LLR of 0 carries no sign, so the hard-decision
 figures are those of the fixed-point hypothesis, which the egress matches on
@@ -152,25 +152,26 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   rate from 2.158 to 2.159 cycles a vector. At 8 layers it is 435 against
   450.56. The rates stay within their targets,
   and no result depends on the hold, because caps depend only on the data.
-- `make synth` misses 3.0 ns by 16 ps by the layout estimate and fails,
-  after two attempts in an earlier release (a job unit change from -40 ps,
-  and a higher effort, a speed goal and units built in place, best
-  -15.4 ps). The misses are registers that drive unit ports (`row_o` of the
-  Gram and Cholesky unit, `release_ctx_o`, `res_o`, `err_o`) against port
-  times that synthesis sets itself, and above 4 million cells synthesis no
-  longer times the paths across unit borders. Those paths met the clock by
-  421.9 ps or more in a timing of the same netlist by hand (ideal clock, no
-  wires), which has no make target, and each end met its crossing row in the
-  unit layouts. No run times the wires between units. By netlist timing
-  (ideal clock, wires from the area) the Gram and Cholesky unit shows paths
-  of -557 ps.
+- `make synth` misses 3.0 ns by 27 ps by the layout estimate at `da92390`
+  and fails. It missed by 16 ps before the engine's result port was
+  registered, after two attempts in an earlier release (a job unit change
+  from -40 ps, and a higher effort, a speed goal and units built in place,
+  best -15.4 ps). The misses are registers that drive unit ports (the
+  engine's `res_o`, `row_o` of the Gram and Cholesky unit, `release_ctx_o`,
+  the dispatcher's `res_o`, `err_o`) against port times that synthesis sets
+  itself, and above 4 million cells synthesis no longer times the paths
+  across unit borders. On the netlist of `a243647` those paths met the clock
+  by 421.9 ps or more in a timing by hand (ideal clock, no wires), which has
+  no make target, and each end met its crossing row in the unit layouts. The
+  paths from the engine's `res_o` were not timed so. No run times the wires
+  between units. By netlist timing (ideal clock, wires from the area) the
+  worst path is -460 ps, from the job unit into the Gram and Cholesky unit.
 - Gate-level simulation of a top-level case runs on a netlist of the block
-  with two engines (`make synth-reduced`). A case took 12.2 to 12.7 GB and
-  12 to 16 minutes on its 1.46-million-cell netlist, and at the ratio seen
+  with two engines (`make synth-reduced`). A case took 12.2 to 13.4 GB and
+  12 to 34 minutes on its 1.46-million-cell netlist, and at the ratio seen
   in the reset check the full netlist would need about 30 GB, more than the
   23 GB machine has. The reset check from unknown state ran on the full
-  netlist as well, but not again since the engine's result port was
-  registered.
+  netlist as well, last at `da92390` with the registered result port.
 - `top_corner_result_fifo_full` reaches its corner, a start that waits in
   an engine's hand-off register behind a refused result record, 75 times
   against its minimum of 40 with a stall of 62 of every 101 cycles and
@@ -301,6 +302,7 @@ layout estimate, on port times that synthesis sets itself, and the engine's
 layout by 43.2 ps at WC and 5.0 ps of hold at BC, whose routed netlist is
 proved equal to its RTL in two of its six parts only. Since the release the
 engine's layout misses by 13.9 ps at WC and its netlist is proved in 16 of
-17 part jobs, and the Gram and Cholesky unit misses by 10.4 ps under the
-timed reset release (see known issues). Not run for the
+17 part jobs, the Gram and Cholesky unit misses by 10.4 ps under the
+timed reset release, and the whole-block synthesis misses by 27 ps with the
+engine's registered result port (see known issues). Not run for the
 release: the top-level case on the full-size netlist.
