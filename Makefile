@@ -18,7 +18,7 @@ TOP := kur_top
 TOP_LIST := rtl/kur_top.f
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP)
 
-.PHONY: all lint elab tb cases test accuracy-full coverage formal formal-induction mutants model-selftest synth \
+.PHONY: all lint elab tb cases test accuracy-full coverage formal formal-induction mutants model-selftest precoder-evm synth \
 	clean synth-reduced gate-top gate-reset
 
 all: lint elab test
@@ -124,6 +124,11 @@ mutants:
 
 model-selftest:
 	$(PYTHON) dv/model/selftest.py
+
+# Precoder EVM over condition numbers, channel strengths, alpha and symbol
+# amplitudes, on the downlink solver and MAC array (not in CI)
+precoder-evm:
+	$(PYTHON) dv/unit/linear/precoder_sweep.py --out $(BUILD)/precoder_evm --jobs $(JOBS)
 
 # Whole block at the slow corner, every unit built once with its ports
 SYNTH_KEEP := kur_regs kur_job kur_dma kur_stream kur_context kur_gram_chol \

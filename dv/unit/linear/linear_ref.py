@@ -9,6 +9,7 @@ given a floating-point regularized zero-forcing reference.
 """
 
 import argparse
+import functools
 import pathlib
 import sys
 
@@ -23,6 +24,8 @@ from kurmodel.preprocess import preprocess  # noqa: E402
 MOD_ENERGY = [2, 10, 42, 170]
 MOD_SCALE = [46341, 20724, 10112, 5026]
 MAX_LAYERS = 8
+# Precoder accuracy: -40 dB EVM or lower for symbols of at least this rms
+MIN_SYMBOL_RMS = 4096
 
 
 def rnd(value, shift):
@@ -124,36 +127,44 @@ def conditioned_channel(rng, antennas, layers, condition, amplitude):
     return np.round(h.real) + 1j * np.round(h.imag)
 
 
-def write_dl_case(path, name, seed, layers, antennas, group, channels, condition, alpha, headroom,
-                  symbol_rms):
-    """Downlink case: the model's contexts, exact samples and float references."""
-    rng = np.random.default_rng(seed)
-    amplitude = 12000.0
-    chans = []
-    for _ in range(channels):
-        h = conditioned_channel(rng, antennas, layers, condition, amplitude)
-        hfull = np.zeros((antennas, MAX_LAYERS), dtype=complex)
-        hfull[:, :layers] = h
-        symbols = []
-        for _ in range(group):
-            points = rng.integers(0, 8, (layers, 2)) * 2 - 7
-            sym = (points[:, 0] + 1j * points[:, 1]) / np.sqrt(42.0) * symbol_rms
-            symbols.append(np.round(sym.real) + 1j * np.round(sym.imag))
-        chans.append((hfull, symbols))
+def spread_channel(rng, antennas, layers, condition, s_max):
+    """H = Q diag(s) W: orthonormal Q, unitary W, singular values falling
+    geometrically from s_max to s_max / condition, entries rounded."""
+    def gaussian(rows, cols):
+        return rng.standard_normal((rows, cols)) + 1j * rng.standard_normal((rows, cols))
+    q, _ = np.linalg.qr(gaussian(antennas, layers))
+    w, _ = np.linalg.qr(gaussian(layers, layers))
+    singular = s_max * np.geomspace(1.0, 1.0 / condition, layers)
+    h = (q * singular[np.newaxis, :]) @ w
+    return np.round(h.real) + 1j * np.round(h.imag)
 
-    # Beta puts the largest sample at the headroom fraction of full scale
-    peak = 0.0
-    for hfull, symbols in chans:
-        h = hfull[:, :layers]
-        gram = h.conj().T @ h + alpha * np.eye(layers)
-        for sym in symbols:
-            peak = max(peak, np.abs(2**15 * h @ np.linalg.solve(gram, sym)).max())
-    beta = int(min((1 << 16) - 1, headroom * 32767 / peak * 2**14))
 
-    desc = Descriptor(direction=DOWNLINK, layers=layers, antennas=antennas, rho=int(alpha * 256),
-                      beta=beta, pivot_threshold=0)
-    lines = [f"{layers} {antennas} {group} {channels} {beta}"]
-    vectors = 0
+def qam_symbols(rng, orders, symbol_rms):
+    """One vector of square QAM symbols of the given rms, one order a layer."""
+    sym = []
+    for order in orders:
+        levels = 1 << (order + 1)
+        energy = 2 * (levels * levels - 1) / 3
+        i, q = rng.integers(0, levels, 2) * 2 - (levels - 1)
+        sym.append(complex(i, q) * symbol_rms / np.sqrt(energy))
+    sym = np.array(sym)
+    return np.round(sym.real) + 1j * np.round(sym.imag)
+
+
+def float_precoder(hm, alpha, sym):
+    """Floating-point regularized zero-forcing output at beta 2^14, in LSB."""
+    gram = hm.conj().T @ hm + alpha * np.eye(hm.shape[1])
+    return 2**15 * hm @ np.linalg.solve(gram, sym)
+
+
+def write_dl_job(path, name, layers, antennas, chans, rho, beta, symbol_rms):
+    """Write one downlink job: the model's contexts, exact samples and float
+    references. chans holds (hfull, symbols) a channel."""
+    alpha = rho / 256
+    desc = Descriptor(direction=DOWNLINK, layers=layers, antennas=antennas, rho=rho, beta=beta,
+                      pivot_threshold=0)
+    group = len(chans[0][1])
+    lines = [f"{layers} {antennas} {group} {len(chans)} {beta} {symbol_rms}"]
     mismatches = 0
     for hfull, symbols in chans:
         context = preprocess(desc, hfull)
@@ -174,7 +185,6 @@ def write_dl_case(path, name, seed, layers, antennas, group, channels, condition
         for antenna in range(antennas):
             lines.append(" ".join(f"{re} {im}" for re, im in h[antenna]))
         hm = hfull[:, :layers]
-        gram = hm.conj().T @ hm + alpha * np.eye(layers)
         for sym in symbols:
             s = [(int(sym[k].real), int(sym[k].imag)) for k in range(layers)]
             s += [(0, 0)] * (MAX_LAYERS - layers)
@@ -183,17 +193,138 @@ def write_dl_case(path, name, seed, layers, antennas, group, channels, condition
                 context, desc, [complex(*pair) for pair in s])
             if [complex(*pair) for pair in x] != list(model_x) or saturated != model_saturated:
                 mismatches += 1
-            x_float = beta / 2**14 * 2**15 * hm @ np.linalg.solve(gram, sym)
+            x_float = beta / 2**14 * float_precoder(hm, alpha, sym)
             lines.append(" ".join(f"{re} {im}" for re, im in s))
             lines.append(" ".join(f"{re} {im}" for re, im in x) + f" {saturated}")
             lines.append(" ".join(f"{v.real:.4f} {v.imag:.4f}" for v in x_float))
-            vectors += 1
     path.write_text("\n".join(lines) + "\n")
-    print(f"{name}: downlink N={layers} A={antennas} G={group} channels={channels} "
-          f"vectors={vectors} beta={beta} condition={condition} symbols={symbol_rms} rms, "
-          f"{mismatches} disagreements with the model's precoder")
     if mismatches:
-        raise SystemExit(f"{name}: bench reference and model precoder disagree")
+        raise SystemExit(f"{name}: bench reference and model precoder disagree on "
+                         f"{mismatches} vectors")
+
+
+def write_dl_case(path, name, seed, layers, antennas, group, channels, condition, alpha, headroom,
+                  symbol_rms):
+    """Downlink case of 64-QAM symbols on channels of a set condition number."""
+    rng = np.random.default_rng(seed)
+    amplitude = 12000.0
+    chans = []
+    for _ in range(channels):
+        h = conditioned_channel(rng, antennas, layers, condition, amplitude)
+        hfull = np.zeros((antennas, MAX_LAYERS), dtype=complex)
+        hfull[:, :layers] = h
+        symbols = []
+        for _ in range(group):
+            points = rng.integers(0, 8, (layers, 2)) * 2 - 7
+            sym = (points[:, 0] + 1j * points[:, 1]) / np.sqrt(42.0) * symbol_rms
+            symbols.append(np.round(sym.real) + 1j * np.round(sym.imag))
+        chans.append((hfull, symbols))
+
+    # Beta puts the largest sample at the headroom fraction of full scale
+    peak = 0.0
+    for hfull, symbols in chans:
+        for sym in symbols:
+            peak = max(peak, np.abs(float_precoder(hfull[:, :layers], alpha, sym)).max())
+    beta = int(min((1 << 16) - 1, headroom * 32767 / peak * 2**14))
+    write_dl_job(path, name, layers, antennas, chans, int(alpha * 256), beta, symbol_rms)
+    print(f"{name}: downlink N={layers} A={antennas} G={group} channels={channels} "
+          f"vectors={group * channels} beta={beta} condition={condition} symbols={symbol_rms} rms")
+
+
+SWEEP_KINDS = {
+    # kind: (layers and antennas, or None for 1 to 8 and N or 8 to 32;
+    #        s_max, or None for 1,000 to 20,000)
+    "mixed": (None, None),
+    "strong": (None, 20000.0),
+    "full": ((MAX_LAYERS, 32), 20000.0),
+}
+
+
+def beta_for(chans, layers, rho, target):
+    """Beta putting the largest float I or Q part of the job at target."""
+    peak = 0.0
+    for hfull, symbols in chans:
+        for sym in symbols:
+            x = float_precoder(hfull[:, :layers], rho / 256, sym)
+            peak = max(peak, np.abs(x.real).max(), np.abs(x.imag).max())
+    return int(min((1 << 16) - 1, np.floor(16384 * target / peak)))
+
+
+def sweep_job(seed, kind, symbol_rms):
+    """Random job of the precoder accuracy sweep: 3 channels of 8 vectors at a
+    condition number from 1 to 30, alpha 0 or rho up to 2^20, a random QAM
+    order a layer, beta putting the largest float I or Q at 30,000 or 4,000.
+    The same seed gives the same channels and symbol points at every rms."""
+    shape, fixed_s_max = SWEEP_KINDS[kind]
+    rng = np.random.default_rng(seed)
+    if shape:
+        layers, antennas = shape
+    else:
+        layers = int(rng.integers(1, MAX_LAYERS + 1))
+        antennas = int(rng.integers(max(8, layers), 33))
+    condition = float(np.exp(rng.uniform(0.0, np.log(30.0))))
+    s_max = fixed_s_max or float(np.exp(rng.uniform(np.log(1000.0), np.log(20000.0))))
+    rho = 0 if rng.random() < 0.5 else int(rng.integers(1, (1 << 20) + 1))
+    target = 30000.0 if rng.random() < 0.5 else 4000.0
+    orders = rng.integers(0, 4, layers)
+    chans = []
+    for _ in range(3):
+        hfull = np.zeros((antennas, MAX_LAYERS), dtype=complex)
+        hfull[:, :layers] = spread_channel(rng, antennas, layers, condition, s_max)
+        chans.append((hfull, [qam_symbols(rng, orders, symbol_rms) for _ in range(8)]))
+    beta = beta_for(chans, layers, rho, target)
+    return dict(layers=layers, antennas=antennas, condition=condition, s_max=s_max, rho=rho,
+                chans=chans, beta=beta)
+
+
+@functools.lru_cache(maxsize=None)
+def orthogonal_channel(layers, antennas):
+    """Orthogonal columns of Hadamard signs, all of one norm, with the entry
+    that brings the normalized diagonal of R closest under 2. Antennas is 8,
+    16 or 32. Returns the channel, the entry and the diagonal's inverse."""
+    signs = np.array([[1.0]])
+    while signs.shape[0] < antennas:
+        signs = np.kron(signs, np.array([[1.0, 1.0], [1.0, -1.0]]))
+    desc = Descriptor(direction=DOWNLINK, layers=layers, antennas=antennas, rho=0, beta=1,
+                      pivot_threshold=0)
+    best = None
+    for k in range(8, 16):
+        largest = min(int(np.sqrt(((1 << (2 * k)) - 1) / antennas)), 32767)
+        for entry in range(max(1, largest - 24), largest + 1):
+            hfull = np.zeros((antennas, MAX_LAYERS), dtype=complex)
+            hfull[:, :layers] = entry * signs[:, :layers]
+            inverse = preprocess(desc, hfull).levels[0].inv_r
+            if best is None or inverse < best[2]:
+                best = (hfull, entry, inverse)
+    return best
+
+
+def orthogonal_job(seed, layers, antennas, component):
+    """Worst kind of job for the precoder's rounding: the orthogonal channel
+    above with QPSK of the given component amplitude on every layer. Each
+    layer then has the smallest w the format gives for its symbols, and the
+    errors of its three roundings (the symbol scaling and the two solves)
+    repeat on every vector instead of averaging out."""
+    rng = np.random.default_rng(seed)
+    hfull, entry, inverse = orthogonal_channel(layers, antennas)
+    chans = []
+    for _ in range(3):
+        symbols = []
+        for _ in range(8):
+            pattern = rng.integers(0, 2, (layers, 2)) * 2 - 1
+            symbols.append(component * (pattern[:, 0] + 1j * pattern[:, 1]))
+        chans.append((hfull, symbols))
+    beta = beta_for(chans, layers, 0, 30000.0)
+    return dict(layers=layers, antennas=antennas, condition=1.0, s_max=entry * np.sqrt(antennas),
+                rho=0, chans=chans, beta=beta, entry=entry, inv_r=inverse)
+
+
+def write_generated_dl_case(path, name, job, symbol_rms):
+    """Write a sweep or orthogonal job."""
+    write_dl_job(path, name, job["layers"], job["antennas"], job["chans"], job["rho"],
+                 job["beta"], symbol_rms)
+    print(f"{name}: downlink N={job['layers']} A={job['antennas']} condition="
+          f"{job['condition']:.2f} rho={job['rho']} beta={job['beta']} symbols={symbol_rms} rms")
 
 
 def make_channel(rng, layers, antennas, mods, style):
@@ -310,10 +441,35 @@ DL_CASES = [
     ("dl_small", 35, 3, 9, 8, 5, 20.0, 0.0, 0.5, 16384),
     ("dl_sat", 36, 8, 32, 8, 5, 30.0, 0.0, 3.0, 16384),
     ("dl_rate8", 37, 8, 32, 96, 6, 30.0, 0.0, 0.5, 16384),
-    # Smallest symbols for the EVM target, and smaller ones that miss it
+    # Symbols below the EVM target's range
     ("dl8_low", 38, 8, 32, 50, 8, 30.0, 0.0, 0.5, 640),
     ("dl8_below", 39, 8, 32, 50, 8, 30.0, 0.0, 0.5, 256),
 ]
+
+
+def qpsk_rms(component):
+    """Symbol rms of QPSK with the given component amplitude, in LSB."""
+    return int(round(component * np.sqrt(2)))
+
+
+DL_GENERATED = [
+    # name, symbol rms, kind and seed of a sweep job, or layers, antennas and
+    # QPSK component amplitude of an orthogonal job: the sweep's worst 8-layer
+    # job at 4,096 and at 640 LSB rms, its worst job of any size at 4,096, and
+    # orthogonal jobs on either side of 4,096
+    ("dl_full_min", 4096, ("sweep", "full", 300137)),
+    ("dl_full_low", 640, ("sweep", "full", 300125)),
+    ("dl_mixed_min", 4096, ("sweep", "mixed", 100130)),
+    ("dl_orth_min", qpsk_rms(2917), ("orthogonal", 8, 32, 2917)),
+    ("dl_orth_low", qpsk_rms(1477), ("orthogonal", 8, 32, 1477)),
+]
+
+
+def generated_job(symbol_rms, spec):
+    """The job a DL_GENERATED or sweep entry stands for."""
+    if spec[0] == "sweep":
+        return sweep_job(spec[2], spec[1], symbol_rms)
+    return orthogonal_job(spec[3], spec[1], spec[2], spec[3])
 
 
 def main():
@@ -332,6 +488,10 @@ def main():
     for name, seed, layers, antennas, group, channels, condition, alpha, headroom, symbol_rms in DL_CASES:
         write_dl_case(out / f"{name}.txt", name, seed, layers, antennas, group, channels, condition,
                       alpha, headroom, symbol_rms)
+        dl_names.append(name)
+    for name, symbol_rms, spec in DL_GENERATED:
+        write_generated_dl_case(out / f"{name}.txt", name, generated_job(symbol_rms, spec),
+                                symbol_rms)
         dl_names.append(name)
     (out / "dl_cases.txt").write_text("\n".join(dl_names) + "\n")
 

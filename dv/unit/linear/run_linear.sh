@@ -2,6 +2,8 @@
 # Linear datapath unit benches: uplink MAC array with solver, downlink solver
 # with MAC array, and context store
 # usage: run_linear.sh [BENCH...], every bench when none is named
+# CASES may name case folders written beforehand, run one after another by
+# each bench; without it linear_ref.py writes the unit cases.
 set -uo pipefail
 
 benches=("$@")
@@ -14,8 +16,12 @@ build=${BUILD:-$root/build/linear}
 cd "$root"
 mkdir -p "$build"
 
-echo "linear: writing cases"
-python3 dv/unit/linear/linear_ref.py --out "$build/cases" || exit 1
+read -r -a case_dirs <<< "${CASES:-}"
+if [ ${#case_dirs[@]} -eq 0 ]; then
+  echo "linear: writing cases"
+  python3 dv/unit/linear/linear_ref.py --out "$build/cases" || exit 1
+  case_dirs=("$build/cases")
+fi
 
 total_passed=0
 total_failed=0
@@ -32,16 +38,22 @@ for bench in "${benches[@]}"; do
     total_failed=$((total_failed + 1))
     continue
   fi
-  echo "linear: running $bench"
-  "$build/obj_$bench/V$bench" +cases="$build/cases" | tee "$build/$bench.log"
-  summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$build/$bench.log" | tail -n 1)
-  if [ -z "$summary" ]; then
-    echo "linear: $bench ended without a summary"
-    total_failed=$((total_failed + 1))
-    continue
-  fi
-  total_passed=$((total_passed + $(echo "$summary" | cut -d' ' -f1)))
-  total_failed=$((total_failed + $(echo "$summary" | cut -d' ' -f3)))
+  for dir in "${case_dirs[@]}"; do
+    log=$build/$bench.log
+    if [ ${#case_dirs[@]} -gt 1 ]; then
+      log=$build/$bench.$(basename "$dir").log
+    fi
+    echo "linear: running $bench on $dir"
+    "$build/obj_$bench/V$bench" +cases="$dir" | tee "$log"
+    summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -n 1)
+    if [ -z "$summary" ]; then
+      echo "linear: $bench ended without a summary on $dir"
+      total_failed=$((total_failed + 1))
+      continue
+    fi
+    total_passed=$((total_passed + $(echo "$summary" | cut -d' ' -f1)))
+    total_failed=$((total_failed + $(echo "$summary" | cut -d' ' -f3)))
+  done
 done
 
 echo "linear: $total_passed passed, $total_failed failed"

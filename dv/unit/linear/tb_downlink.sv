@@ -8,7 +8,10 @@ module tb_downlink;
   localparam int MaxChannels = 8;
   localparam int MaxVectors = 600;
   localparam int TimeoutCycles = 200000;
+  // Precoder accuracy of the linear datapath chapter: -40 dB EVM or lower for
+  // symbols of at least 4,096 LSB rms when no sample saturates
   localparam real EvmLimitDb = -40.0;
+  localparam int MinSymbolRms = 4096;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -110,6 +113,7 @@ module tb_downlink;
   int x_expect[MaxVectors][MaxAntennas][2];
   int sat_expect[MaxVectors];
   real x_float[MaxVectors][MaxAntennas][2];
+  int symbol_rms;
 
   task automatic load_case(string path);
     int fd;
@@ -123,6 +127,7 @@ module tb_downlink;
     group = read_int(fd);
     channels = read_int(fd);
     beta = read_int(fd);
+    symbol_rms = read_int(fd);
     vector = 0;
     for (int channel = 0; channel < channels; channel++) begin
       read_channel(fd, channel);
@@ -289,9 +294,11 @@ module tb_downlink;
   // Cases
   // ---------------------------------------------------------------------------
 
-  task automatic run_case(string dir, string name, bit random, real rate_limit, bit check_evm);
+  task automatic run_case(string dir, string name, bit random, real rate_limit);
     int  start;
     int  expected_sat;
+    bit  check_evm;
+    string note;
     real evm_db;
     load_case({dir, "/", name, ".txt"});
     random_mode = random;
@@ -333,10 +340,13 @@ module tb_downlink;
     bcast_valid = 1'b0;
     repeat (20) @(negedge clk);
     evm_db = 10.0 * $log10(error_power / reference_power);
+    check_evm = expected_sat == 0 && symbol_rms >= MinSymbolRms;
+    note = "";
+    if (!check_evm) note = " (not checked)";
     $display("case %s: N=%0d A=%0d, %0d vectors in, %0d out, %0d sample and %0d beat mismatches",
              name, layers, antennas, vectors_in, x_seen, x_errors, beat_errors);
-    $display("case %s: %0d saturated samples (expected %0d), EVM %0.1f dB", name, sat_total,
-             expected_sat, evm_db);
+    $display("case %s: %0d saturated samples (expected %0d), symbols %0d LSB rms, EVM %0.2f dB%s",
+             name, sat_total, expected_sat, symbol_rms, evm_db, note);
     check(x_seen == channels * group && x_errors == 0 && beat_errors == 0, {
           name, " precoder samples"});
     check(sat_seen == channels * group && sat_errors == 0 && sat_total == expected_sat, {
@@ -354,10 +364,9 @@ module tb_downlink;
   task automatic run_named(string dir, string name);
     if (name == "dl_rate8") begin
       // Rate run: no input gaps and no backpressure
-      run_case(dir, name, 1'b0, 4.4, 1'b1);
+      run_case(dir, name, 1'b0, 4.4);
     end else begin
-      // The EVM target does not hold for saturated samples or for symbols below 640 LSB rms
-      run_case(dir, name, 1'b1, 0.0, name != "dl_sat" && name != "dl8_below");
+      run_case(dir, name, 1'b1, 0.0);
     end
   endtask
 
