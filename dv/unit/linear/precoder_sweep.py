@@ -1,15 +1,5 @@
 #!/usr/bin/env python3
-"""Precoder accuracy sweep on the RTL: the downlink solver and MAC array
-against the floating-point regularized zero-forcing precoder.
-
-Random jobs of three kinds (sizes from 1 to 8 layers and 8 to 32 antennas
-with s_max from 1,000 to 20,000; the same with s_max 20,000; 8 layers and
-32 antennas with s_max 20,000), each at every symbol rms of RMS_GRID, and
-the orthogonal jobs of linear_ref.py over every QPSK component amplitude
-from 2,048 to 6,144 LSB rms, all run through tb_downlink. The bench checks
-every sample bit for bit against linear_ref.py and the EVM of every job at
-or above its smallest symbol rms; this script tabulates the EVM it printed.
-"""
+"""Precoder EVM sweep on the downlink bench"""
 
 import argparse
 import collections
@@ -129,6 +119,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count(), help="processes that write")
     args = parser.parse_args()
     out = pathlib.Path(args.out).resolve()
+
+    # Write the jobs in folders the bench runs one after another
     jobs = jobs_to_write(args.draws)
     chunks = [(out / f"cases_{index:03d}", jobs[start:start + CHUNK])
               for index, start in enumerate(range(0, len(jobs), CHUNK))]
@@ -137,15 +129,22 @@ def main():
         rows = [row for chunk_rows in pool.map(write_chunk, chunks) for row in chunk_rows]
     params = {row.split()[0]: row.split() for row in rows}
 
+    # Run the bench, showing its progress lines
     env = dict(os.environ, BUILD=str(out), CASES=" ".join(str(folder) for folder, _ in chunks))
     root = pathlib.Path(__file__).resolve().parents[3]
     print("sweep: running tb_downlink")
-    run = subprocess.run(["bash", "dv/unit/linear/run_linear.sh", "tb_downlink"], cwd=root,
-                         env=env, stdout=subprocess.PIPE, text=True, check=False)
-    (out / "run.log").write_text(run.stdout)
+    output = []
+    with subprocess.Popen(["bash", "dv/unit/linear/run_linear.sh", "tb_downlink"], cwd=root,
+                          env=env, stdout=subprocess.PIPE, text=True) as run:
+        for line in run.stdout:
+            output.append(line.rstrip("\n"))
+            if line.startswith("linear:"):
+                print(line, end="", flush=True)
+    (out / "run.log").write_text("\n".join(output) + "\n")
 
+    # Collect each job's EVM
     results = {}
-    for line in run.stdout.splitlines():
+    for line in output:
         match = CASE_LINE.match(line)
         if match and match.group(1) in params:
             name = match.group(1)
@@ -153,8 +152,6 @@ def main():
             results[name] = (f"{'sweep_' if name.startswith('sweep') else ''}{row[1]}",
                              int(match.group(2)), " ".join(row[3:]), float(match.group(3)))
     missing = len(params) - len(results)
-    summary = run.stdout.splitlines()[-1] if run.stdout else "no output"
-    print(f"sweep: bench says {summary}")
     failed = run.returncode != 0 or missing != 0
     if missing:
         print(f"sweep: {missing} jobs printed no EVM")

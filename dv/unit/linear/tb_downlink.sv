@@ -8,8 +8,7 @@ module tb_downlink;
   localparam int MaxChannels = 8;
   localparam int MaxVectors = 600;
   localparam int TimeoutCycles = 200000;
-  // Precoder accuracy of the linear datapath chapter: -40 dB EVM or lower for
-  // symbols of at least 4,096 LSB rms when no sample saturates
+  // EVM target, checked without saturated samples from 4,096 LSB rms up
   localparam real EvmLimitDb = -40.0;
   localparam int MinSymbolRms = 4096;
 
