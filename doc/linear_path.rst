@@ -140,10 +140,11 @@ vector (0 to A) once its last beat has left, and the job adds them up.
 
 The arithmetic keeps the output within -40 dB EVM of the floating-point
 precoder for channels with a condition number up to 30 when the layer
-symbols have an rms magnitude of at least 640 LSB and no sample saturates.
-Step 1 drops three bits of every symbol, so smaller symbols lose accuracy.
-With the testbench symbols of 16,384 LSB rms the error lies about 60 dB
-below the output (see `Measured results`_).
+symbols have an rms magnitude of at least 4,096 LSB and no sample saturates.
+Steps 1 to 3 round v, u and w to integers, so smaller symbols lose accuracy,
+most on well-conditioned channels, where w is smallest, and with QPSK, whose
+rounding errors repeat on every vector. At 16,384 LSB rms the error lies
+52 dB or more below the output (see `Measured results`_).
 
 Context store
 -------------
@@ -368,7 +369,7 @@ Three unit testbenches in ``dv/unit/linear`` check these units. Run
   sample, TKEEP lane, end-of-vector flag, saturation count and context release
   is checked, and the EVM against the floating-point reference must be -40 dB
   or lower in every case without saturated samples whose symbols are at
-  least 640 LSB rms.
+  least 4,096 LSB rms.
 * ``tb_context`` checks the context store.
 
 The checks count a result with unknown bits as a mismatch. All three
@@ -433,15 +434,111 @@ no backpressure.
      - 30
      - 16,384
      - -60.2 dB
-   * - 8 layers, 32 antennas, alpha 0
-     - 30
-     - 640
-     - -42.6 dB
+   * - 8 layers, 32 antennas, alpha 0, the sweep's worst 8-layer job at
+       4,096 LSB rms
+     - 1.9
+     - 4,096
+     - -50.6 dB
+   * - 1 layer, 25 antennas, alpha 982.2, the sweep's worst random job at
+       4,096 LSB rms
+     - 1
+     - 4,096
+     - -45.6 dB
+   * - 8 layers, 32 antennas, orthogonal, QPSK
+     - 1
+     - 4,125
+     - -40.9 dB
    * - 8 layers, 32 antennas, alpha 0, below the range of the target
        (not checked)
      - 30
+     - 640
+     - -42.6 dB
+   * - 8 layers, 32 antennas, alpha 1606.0, the sweep's worst 8-layer job at
+       640 LSB rms (not checked)
+     - 2.5
+     - 640
+     - -34.6 dB
+   * - 8 layers, 32 antennas, orthogonal, QPSK (not checked)
+     - 1
+     - 2,089
+     - -34.9 dB
+   * - 8 layers, 32 antennas, alpha 0 (not checked)
+     - 30
      - 256
      - -35.3 dB
+
+``make precoder-evm`` (``precoder_sweep.py``, outside CI) runs
+``tb_downlink`` on jobs of three channels of 8 vectors, without saturated
+samples:
+
+* random jobs: condition numbers from 1 to 30 (singular values falling
+  geometrically), alpha 0 or a ``rho`` field up to 2^20, a random QAM order
+  a layer, beta for a largest float I or Q of 30,000 or 4,000; 256 jobs
+  each of any size with s_max from 1,000 to 20,000, of any size with s_max
+  20,000, and of 8 layers and 32 antennas with s_max 20,000, the same
+  channels and symbol points at each of ten symbol amplitudes from 640 to
+  24,576 LSB rms;
+* orthogonal jobs, the worst found: columns of Hadamard signs of one norm,
+  with the normalized diagonal of R just under 2, and QPSK on every layer at
+  every component amplitude from 2,048 to 6,144 LSB rms, at 1 layer and 8
+  antennas, 1 and 32, and 8 and 32.
+
+.. list-table:: Precoder EVM sweep, worst job and jobs above -40 dB, ``make precoder-evm``
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Symbols (LSB rms)
+     - any size, s_max 1,000 to 20,000
+     - any size, s_max 20,000
+     - 8 layers, 32 antennas, s_max 20,000
+   * - 640
+     - -28.6 dB, 112 of 256
+     - -31.6 dB, 135 of 256
+     - -34.6 dB, 127 of 256
+   * - 1,024
+     - -32.1 dB, 32 of 256
+     - -38.0 dB, 7 of 256
+     - -38.4 dB, 15 of 256
+   * - 1,536
+     - -35.5 dB, 4 of 256
+     - -42.5 dB, 0 of 256
+     - -42.0 dB, 0 of 256
+   * - 2,048
+     - -39.2 dB, 1 of 256
+     - -44.2 dB, 0 of 256
+     - -44.4 dB, 0 of 256
+   * - 3,072
+     - -43.6 dB, 0 of 256
+     - -47.2 dB, 0 of 256
+     - -47.6 dB, 0 of 256
+   * - 4,096
+     - -45.6 dB, 0 of 256
+     - -50.6 dB, 0 of 256
+     - -50.6 dB, 0 of 256
+   * - 6,144
+     - -45.9 dB, 0 of 256
+     - -52.1 dB, 0 of 256
+     - -54.3 dB, 0 of 256
+   * - 8,192
+     - -52.2 dB, 0 of 256
+     - -52.3 dB, 0 of 256
+     - -56.7 dB, 0 of 256
+   * - 16,384
+     - -53.2 dB, 0 of 256
+     - -52.6 dB, 0 of 256
+     - -61.2 dB, 0 of 256
+   * - 24,576
+     - -53.4 dB, 0 of 256
+     - -52.6 dB, 0 of 256
+     - -60.9 dB, 0 of 256
+
+Orthogonal jobs, 2,897 at each size: above -40 dB up to 3,808 LSB rms at 1
+layer and 8 antennas, up to 3,718 at the other two sizes; worst -34.8 dB at
+2,089 LSB rms; worst at 4,096 LSB rms or more -40.7 dB at 4,171 (1 layer, 8
+antennas) and -40.9 dB at 4,125 (the other two). Over all 16,371 jobs, 1,243
+miss -40 dB, the largest of them at 3,808 LSB rms, and the worst of the
+8,187 jobs at 4,096 LSB rms or more is -40.7 dB. Every sample was bit-exact
+with ``linear_ref.py``.
 
 Quick synthesis of each unit alone at the ASAP7 slow corner with a 3.0 ns
 clock met timing by the synthesis estimate before layout. The layout results

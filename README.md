@@ -89,7 +89,8 @@ runs every step even after a failure, and fails if any step failed.
 These run outside CI: `make accuracy-full` (the thirteen accuracy runs on
 all 10,000 vectors of each case), `make formal-induction` (the unbounded
 proof), `make model-selftest` (the model against its floating-point
-references), `make synth` (the whole block at the ASAP7 slow corner),
+references), `make precoder-evm` (the precoder's EVM sweep on the RTL),
+`make synth` (the whole block at the ASAP7 slow corner),
 `make synth-units` and `make pnr` (units synthesized and laid out one by
 one), and `make synth-reduced`, `make gate-top` and `make gate-reset`
 (gate-level simulation of the block netlist). `syn/README.rst` describes
@@ -115,8 +116,8 @@ step.
 | stress runs: both directions with every fault kind at random positions, resets in traffic, egress held for thousands of cycles, descriptor fields at their extremes, channel groups of 127 to 129, credit limits 0 to 65535, completion ring full, descriptor ring wrapping past sequence 255 | bit-exact with the model, no watchdog expiry | 8 of 8 cases pass | `make test` (`top_stress_*`) |
 | regularized uplink metric against floating point, rho = N0, mixed QPSK and 256-QAM | below 1 LLR LSB | 0.311 LSB (seed 1); 0.390 LSB over rho from 0.01 to 100 N0, two noise levels and three modulation mixes | `make model-selftest` |
 | Gram and Cholesky, 8 layers 32 antennas (4 layers) | at most 384 (192) cycles a channel | 324 (177) | `make test` (`unit_gram_chol_tolerance`) |
-| precoder EVM against a floating-point regularized zero-forcing precoder, condition number up to 30, symbols of 16,384 LSB rms | at most -40 dB | -60.1 dB worst | `make test` (`unit_linear`) |
-| same, 8 layers, 32 antennas, condition number 30, symbols of 640 LSB rms, the smallest for which the figure is given | at most -40 dB | -42.6 dB; -35.3 dB at 256 LSB rms, which is not checked | `make test` (`unit_linear`) |
+| precoder EVM against a floating-point regularized zero-forcing precoder, condition number up to 30, symbols of 16,384 LSB rms | at most -40 dB | -60.1 dB worst of the six unit cases | `make test` (`unit_linear`) |
+| same, condition numbers 1 to 30, 1 to 8 layers, 8 to 32 antennas, s_max 1,000 to 20,000, alpha 0 or a `rho` field up to 2^20, random QAM orders, and QPSK on orthogonal channels of one column norm; symbols of 4,096 LSB rms or more, the smallest for which the figure is given | at most -40 dB | -40.7 dB worst of 8,187 jobs from 4,096 to 24,576 LSB rms (QPSK, 1 layer, 8 antennas, 4,171 LSB rms); -52.6 dB worst at 16,384. Below 4,096, which is not checked, 1,243 of 8,184 jobs miss, the largest at 3,808 LSB rms | `make precoder-evm` |
 | Gram and Cholesky results against the reference model, 217 channels | bit-exact | bit-exact | `make test` (`unit_gram_chol_exact`) |
 | engine against fixed-point exhaustive ML and clipped max-log with no cap | equal | equal | `make test` (`unit_tse_big`) |
 | a priori, uplink 8 layers 64-QAM, 32 antennas, budget 48, channel every 96 vectors, 16,384 vectors, a priori stream always valid, a priori information 0.5 | at most 4.4 cycles a vector | extrinsic 4.129, 100.0 % of vectors at their cap, longest slot hold 326 cycles (bound 450.56); posterior 4.132, 97.7 % at their cap, hold 400; bit-exact | `make test` (`top_prior_rate_ul_8x64_*`, `top_prior_slot_hold_ul_8x64_*`) |
@@ -298,6 +299,12 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   (`doc/detection.rst`, A priori LLRs). The model showed this on one LLR in
   10,534 of a probe built to reach it (clip 38); no accuracy point reaches
   it.
+- The requirements set the precoder's -40 dB EVM with no symbol amplitude;
+  it holds only from 4,096 LSB rms (`make precoder-evm`). Below that QPSK on
+  well-conditioned channels misses up to 3,808 LSB rms (-34.8 dB at 2,089),
+  and random 8-layer jobs at 640 LSB rms reach -34.6 dB. The worst case is
+  the orthogonal channel that the sweep builds; no proof bounds the error of
+  other channels, so a channel worse than it may exist.
 - CI checks the accuracy figures on the first 375 to 8,000 vectors of each
   accuracy case, with a one-sided 95 percent binomial bound whose trials
   are vectors. The eight vectors of a channel share its matrix, so they are
