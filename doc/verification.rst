@@ -1462,10 +1462,10 @@ step ends. Every step reports its wall-clock time and its processor time
 (user and system, of the processes it waited for), every step runs even
 when an earlier one fails, and any failure fails the run.
 
-The steps were last run one at a time (the lint beside the proof) with
-``JOBS=2`` in one build folder, starting with the regression in an empty
-one, on the 8-core machine while other jobs kept it busy (load average 14 to
-27, not pinned to cores). ``.ci/run`` itself was not run on this revision.
+On two cores (``taskset -c 0,1``), on a clean clone with an empty HOME and
+the machine otherwise quiet, ``.ci/run`` took 2,422 s at revision
+``647b6e7``. The proof ran beside the regression, and the coverage and the
+lint beside the mutants.
 
 .. list-table::
    :header-rows: 1
@@ -1475,35 +1475,29 @@ one, on the 8-core machine while other jobs kept it busy (load average 14 to
      - Wall time (s)
      - Processor time (s)
    * - ``make elab``
-     - 4
+     - 2
      - 2
    * - ``make test``
-     - 1,161
-     - 2,994
-   * - ``make coverage`` (unit benches built from scratch)
-     - 140
-     - 241
-   * - ``make mutants`` (cache filled by the regression)
-     - 973
-     - 1,506
-   * - ``make lint``
-     - 134
-     - 64
+     - 1,353
+     - 2,385
    * - ``make formal``
-     - 362
-     - 283
+     - 631
+     - 306
+   * - ``make mutants``
+     - 1,067
+     - 1,748
+   * - ``make coverage``
+     - 354
+     - 300
+   * - ``make lint``
+     - 206
+     - 75
    * - all steps
-     -
-     - 5,090
+     - 2,422
+     - 4,814
 
-Two cores give at most two processor seconds a second, so the run needs at
-least 2,545 s (42.4 minutes) on two cores. The regression with the proof
-beside it takes at least 1,640 s, and the mutants with the coverage and the
-lint beside them at least 905 s. If the mutants' part takes their own wall
-time on the busy machine (973 s) instead, the run takes 2,615 s (43.6
-minutes). These estimates hold only when the two cores serve CI alone and
-the processor times match those above. Before the accuracy cases were cut,
-a two-core run of ``.ci/run`` took 3,341 s, with ``make test`` at 2,408 s.
+The same measurement at ``022d2c1`` took 3,525 s (see the README's known
+issues).
 
 Coverage
 --------
