@@ -306,7 +306,7 @@ def orthogonal_job(seed, layers, antennas, component):
     errors of its three roundings (the symbol scaling and the two solves)
     repeat on every vector instead of averaging out."""
     rng = np.random.default_rng(seed)
-    hfull, entry, inverse = orthogonal_channel(layers, antennas)
+    hfull, entry, _ = orthogonal_channel(layers, antennas)
     chans = []
     for _ in range(3):
         symbols = []
@@ -316,7 +316,7 @@ def orthogonal_job(seed, layers, antennas, component):
         chans.append((hfull, symbols))
     beta = beta_for(chans, layers, 0, 30000.0)
     return dict(layers=layers, antennas=antennas, condition=1.0, s_max=entry * np.sqrt(antennas),
-                rho=0, chans=chans, beta=beta, entry=entry, inv_r=inverse)
+                rho=0, chans=chans, beta=beta)
 
 
 def write_generated_dl_case(path, name, job, symbol_rms):

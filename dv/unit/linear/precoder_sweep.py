@@ -17,6 +17,7 @@ import linear_ref
 RMS_GRID = [640, 1024, 1536, 2048, 3072, 4096, 6144, 8192, 16384, 24576]
 ORTHOGONAL_SHAPES = [(1, 8), (1, 32), (8, 32)]
 ORTHOGONAL_RMS = (2048, 6144)
+# Jobs a bench run, well inside the bench's watchdog of 2,000,000 cycles
 CHUNK = 500
 EVM_LIMIT = -40.0
 CASE_LINE = re.compile(r"^case (\S+): .*symbols (\d+) LSB rms, EVM (\S+) dB")
@@ -30,14 +31,14 @@ def jobs_to_write(draws):
             seed = 100000 * (kind_index + 1) + draw
             for symbol_rms in RMS_GRID:
                 jobs.append((f"sweep_{kind}_{symbol_rms}_{draw:04d}", symbol_rms,
-                             ("sweep", kind, seed), kind))
+                             ("sweep", kind, seed), f"sweep_{kind}"))
     low = int(round(ORTHOGONAL_RMS[0] / np.sqrt(2)))
     high = int(round(ORTHOGONAL_RMS[1] / np.sqrt(2)))
     for layers, antennas in ORTHOGONAL_SHAPES:
         for component in range(low, high + 1):
             symbol_rms = linear_ref.qpsk_rms(component)
             jobs.append((f"orth_{layers}x{antennas}_{component}", symbol_rms,
-                         ("orthogonal", layers, antennas, component), f"orth {layers}x{antennas}"))
+                         ("orthogonal", layers, antennas, component), f"orth_{layers}x{antennas}"))
     return jobs
 
 
@@ -49,7 +50,7 @@ def write_chunk(args):
         job = linear_ref.generated_job(symbol_rms, spec)
         linear_ref.write_dl_job(folder / f"{name}.txt", name, job["layers"], job["antennas"],
                                 job["chans"], job["rho"], job["beta"], symbol_rms)
-        rows.append(f"{name} {kind.replace(' ', '_')} {symbol_rms} {job['layers']} "
+        rows.append(f"{name} {kind} {symbol_rms} {job['layers']} "
                     f"{job['antennas']} {job['condition']:.2f} {job['s_max']:.0f} {job['rho']} "
                     f"{job['beta']}")
     (folder / "dl_cases.txt").write_text("".join(f"{row.split()[0]}\n" for row in rows))
@@ -149,8 +150,8 @@ def main():
         if match and match.group(1) in params:
             name = match.group(1)
             row = params[name]
-            results[name] = (f"{'sweep_' if name.startswith('sweep') else ''}{row[1]}",
-                             int(match.group(2)), " ".join(row[3:]), float(match.group(3)))
+            results[name] = (row[1], int(match.group(2)), " ".join(row[3:]),
+                             float(match.group(3)))
     missing = len(params) - len(results)
     failed = run.returncode != 0 or missing != 0
     if missing:
