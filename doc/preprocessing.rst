@@ -80,9 +80,12 @@ complement with i integer bits including the sign.
    * - weights ``w[l]``, ``w_ll``
      - unsigned Q2.24
      - 26 bits, saturating
+   * - pivot reciprocal ``y``
+     - unsigned Q8.20
+     - 28 bits
    * - ``1/r_ll``
      - unsigned Q8.16
-     - 24 bits, saturating
+     - 24 bits
    * - block exponent ``exp``
      - signed, 6 bits
      - -8 to 18 in practice
@@ -219,26 +222,44 @@ the engines multiply its error by up to 224 (``xmax^2 - x^2``).
 Reciprocal square root
 ----------------------
 
-The unit has no divider. Every reciprocal comes from one seed-table step on a
-mantissa ``M``, an unsigned Q2.20 integer in [2^20, 2^22):
+The unit has no divider. Every reciprocal comes from a seed table on a
+mantissa ``M``, an unsigned Q2.20 integer in [2^20, 2^22). The table splits
+that range into 192 intervals of width 1/64 and takes the offset ``u`` of M
+from the middle ``c = (i + 1/2) / 64`` of its interval:
 
 .. code-block:: text
 
    i  = floor(M / 2^14)                    (64 to 255)
-   y1 = TA[i] - rnd(TB[i] * M, 18)         (unsigned Q1.20)
+   u  = M - 2^14 i - 2^13                  (-2^13 to 2^13 - 1)
 
-The tables hold the tangent of ``m^(-1/2)`` at the middle ``c = (i + 1/2) /
-64`` of each interval:
+The job constants use the tangent of ``m^(-1/2)`` at c, which is one Newton
+step from the seed ``c^(-1/2)``:
 
 .. code-block:: text
 
+   y1 = TA[i] - rnd(TB[i] * M, 18)         (unsigned Q1.20)
    TA[i] = floor(1.5 * c^(-1/2) * 2^20 + 1/2)     (21 bits)
    TB[i] = floor(0.5 * c^(-3/2) * 2^18 + 1/2)     (17 bits)
 
-The tangent is one Newton step from the seed ``c^(-1/2)``. Its relative error
-stays below 2.3e-5 (about 2^-15.4) over the whole range. The tables live in
-a generated package, ``rtl/kur_rsqrt_table_pkg.sv``, written by
-``rtl/gen/gen_rsqrt_table.py``.
+Its relative error stays below 2.33e-5 over the whole range.
+
+The pivots of the factorization use the second-order Taylor polynomial at
+c, because the row of a step and its diagonal both carry the reciprocal's
+relative error e. R^H R then differs from the Gram matrix by ``2e`` along
+the pivot's row, which moves the smallest eigenvalue of a channel with two
+nearly parallel columns of one norm by about ``e K^2 / 2`` at condition
+number K.
+
+.. code-block:: text
+
+   y2 = QA[i] - rnd(QB[i] * u, 18) + rnd(QC[i] * rnd(u * u, 14), 14)     (unsigned Q1.24)
+   QA[i] = floor(c^(-1/2) * 2^24 + 1/2)           (24 bits, 2^23 < QA[i] < 2^24)
+   QB[i] = floor(0.5 * c^(-3/2) * 2^22 + 1/2)     (21 bits)
+   QC[i] = floor(0.375 * c^(-5/2) * 2^12 + 1/2)   (11 bits)
+
+Its relative error stays below 2.3e-7 (about 2^-22), and 2^23 < y2 < 2^24.
+All five tables live in a generated package, ``rtl/kur_rsqrt_table_pkg.sv``,
+written by ``rtl/gen/gen_rsqrt_table.py``.
 
 For a pivot ``x`` (Q.20 integer, 16 <= x < 2^22) the unit normalizes by an
 even shift and scales back:
@@ -247,7 +268,9 @@ even shift and scales back:
 
    k  = floor((21 - lz(x)) / 2)            (0 to 8)
    M  = x * 4^k
-   y  = sat(rnd(y1(M) * 2^k, 4), 0, 2^24 - 1)     (1/sqrt(x), Q8.16)
+   y  = rnd(y2(M) * 2^k, 4)                (1/sqrt(x), unsigned Q8.20, y < 2^28)
+
+The rounding to Q8.20 keeps the relative error of y below 1.2e-6.
 
 Cholesky factorization
 ----------------------
@@ -263,16 +286,16 @@ N steps. Step ``t`` (t = 0 to N-1) places one layer at level t:
 2. Check. If ``S[p][p] < 16 * max(pivot_threshold, 1)`` the channel fails
    (see `Pivot failure`_). The comparison is signed, so a pivot that rounding
    drove below zero also fails.
-3. Reciprocal. ``y = rsqrt(S[p][p])`` as above.
+3. Reciprocal. ``y = rsqrt(S[p][p])`` in Q8.20 as above.
 4. Row. For every remaining layer ``m`` other than p,
-   ``v[m] = sat(rnd(S[p][m] * y, 20), -2^17, 2^17 - 1)``. For p and for
+   ``v[m] = sat(rnd(S[p][m] * y, 24), -2^17, 2^17 - 1)``. For p and for
    layers already placed, ``v[m] = 0``. The level's outputs are
 
    .. code-block:: text
 
-      r_tt  = sat(rnd(S[p][p] * y, 20), -2^17, 2^17 - 1)
-      inv_r = y
-      c_tt  = sat(rnd(w[p] * y, 24), -2^17, 2^17 - 1)
+      r_tt  = sat(rnd(S[p][p] * y, 24), -2^17, 2^17 - 1)
+      inv_r = rnd(y, 4)
+      c_tt  = sat(rnd(w[p] * y, 28), -2^17, 2^17 - 1)
       e_tt  = sat(r_tt - c_tt, -2^17, 2^17 - 1)
       w_tt  = w[p]
       perm[t] = p
@@ -294,7 +317,7 @@ Factorization 1 also tracks the diagonal of G^-1. T starts as the identity
 
 .. code-block:: text
 
-   X[j]    = sat(rnd(T[p][j] * y, 20), -2^17, 2^17 - 1)        (Q6.12)
+   X[j]    = sat(rnd(T[p][j] * y, 24), -2^17, 2^17 - 1)        (Q6.12)
    T[m][j] = T[m][j] - rnd(conj(v[m]) * X[j], 12)              every m
    C[j]    = C[j] + rnd(Xr_j^2 + Xi_j^2, 8)
 

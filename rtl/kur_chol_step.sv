@@ -38,8 +38,13 @@ module kur_chol_step
     output logic       [     RW-1:0]              corr_o
 );
 
-  localparam int unsigned RootW = 21;
-  localparam int unsigned InvW = InvRW;
+  localparam int unsigned RootW = 24;
+  localparam int unsigned InvF = 20;
+  localparam int unsigned InvRShift = InvF - InvRF;
+  localparam int unsigned InvW = InvRW + InvRShift;
+  localparam int unsigned WorkF = 20;
+  localparam int unsigned RowShift = WorkF + InvF - RF;
+  localparam int unsigned WeightShift = WeightF + InvF - RF;
   localparam int unsigned RowProdW = WorkW + InvW + 1;
   localparam int unsigned ThresholdW = 21;
 
@@ -109,7 +114,7 @@ module kur_chol_step
     end
   end
 
-  kur_rsqrt u_rsqrt (
+  kur_pivot_rsqrt u_rsqrt (
       .clk_i(clk_i),
       .mant_i(root_mant_q),
       .result_o(root)
@@ -125,7 +130,7 @@ module kur_chol_step
 
   always_ff @(posedge clk_i) begin
     if (cycle_i == StepW'(6)) begin
-      inv_q <= (inv_wide > 32'((1 << InvW) - 1)) ? '1 : InvW'(inv_wide);
+      inv_q <= InvW'(inv_wide);
       srow_q <= srow_i;
       trow_q <= trow_i;
       weight_pivot_q <= weight_i[pivot_q];
@@ -159,7 +164,7 @@ module kur_chol_step
   // Round w / r_ll to Q2.16, the format of e_ll
   function automatic r_t round_weight(weight_prod_t value);
     weight_prod_t rounded;
-    rounded = (value + (weight_prod_t'(1) << (WeightF - 1))) >> WeightF;
+    rounded = (value + (weight_prod_t'(1) << (WeightShift - 1))) >> WeightShift;
     if (rounded > weight_prod_t'((1 << (RW - 1)) - 1)) return r_t'((1 << (RW - 1)) - 1);
     return r_t'(rounded);
   endfunction
@@ -193,15 +198,15 @@ module kur_chol_step
     if (step_i && cycle_i == StepW'(8)) begin
       for (int unsigned layer = 0; layer < Layers; layer++) begin
         if (remaining_i[layer] && !pivot_onehot[layer]) begin
-          vec_q[layer].re <= round_row(srow_prod_q[layer][1], 20);
-          vec_q[layer].im <= round_row(srow_prod_q[layer][0], 20);
+          vec_q[layer].re <= round_row(srow_prod_q[layer][1], RowShift);
+          vec_q[layer].im <= round_row(srow_prod_q[layer][0], RowShift);
         end else begin
           vec_q[layer] <= '0;
         end
-        inv_row_q[layer].re <= round_row(trow_prod_q[layer][1], 20);
-        inv_row_q[layer].im <= round_row(trow_prod_q[layer][0], 20);
+        inv_row_q[layer].re <= round_row(trow_prod_q[layer][1], RowShift);
+        inv_row_q[layer].im <= round_row(trow_prod_q[layer][0], RowShift);
       end
-      diag_r_q <= round_row(srow_prod_q[pivot_q][1], 20);
+      diag_r_q <= round_row(srow_prod_q[pivot_q][1], RowShift);
     end
   end
 
@@ -246,13 +251,19 @@ module kur_chol_step
   assign vec_o = vec_q;
   assign inv_row_o = inv_row_q;
   assign diag_r_o = diag_r_q;
-  assign inv_r_o = inv_level_q;
+  assign inv_r_o = InvRW'(((InvW + 1)'(inv_level_q) + (InvW + 1)'(1 << (InvRShift - 1)))
+      >> InvRShift);
   assign weight_o = weight_pivot_q;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    step_i && cycle_i == StepW'(2) |-> pivot_pick_q.valid)
   else $error("kur_chol_step: no pivot candidate left");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   step_i && cycle_i == StepW'(6) && root_shift_q <= 4'd8
+                   |-> inv_wide < (32'd1 << InvW))
+  else $error("kur_chol_step: pivot reciprocal wider than Q8.20");
 `endif
 
 endmodule

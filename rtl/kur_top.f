@@ -19,6 +19,7 @@ rtl/kur_stream.sv
 rtl/kur_prior.sv
 rtl/kur_context.sv
 rtl/kur_rsqrt.sv
+rtl/kur_pivot_rsqrt.sv
 rtl/kur_float_norm.sv
 rtl/kur_chol_const.sv
 rtl/kur_chol_array.sv

@@ -38,19 +38,26 @@ def lz(x):
     return x.bit_length() - 1
 
 
+def _nearest(value):
+    return int((value + Decimal("0.5")).to_integral_value(rounding="ROUND_FLOOR"))
+
+
 def _tables():
     getcontext().prec = 40
-    ta = {}
-    tb = {}
+    half = Decimal("0.5")
+    ta, tb, qa, qb, qc = {}, {}, {}, {}, {}
     for i in range(64, 256):
-        c = (Decimal(i) + Decimal("0.5")) / 64
+        c = (Decimal(i) + half) / 64
         root = c.sqrt()
-        ta[i] = int((Decimal("1.5") / root * (1 << 20) + Decimal("0.5")).to_integral_value(rounding="ROUND_FLOOR"))
-        tb[i] = int((Decimal("0.5") / (c * root) * (1 << 18) + Decimal("0.5")).to_integral_value(rounding="ROUND_FLOOR"))
-    return ta, tb
+        ta[i] = _nearest(Decimal("1.5") / root * (1 << 20))
+        tb[i] = _nearest(half / (c * root) * (1 << 18))
+        qa[i] = _nearest(1 / root * (1 << 24))
+        qb[i] = _nearest(half / (c * root) * (1 << 22))
+        qc[i] = _nearest(Decimal("0.375") / (c * c * root) * (1 << 12))
+    return ta, tb, qa, qb, qc
 
 
-TA, TB = _tables()
+TA, TB, QA, QB, QC = _tables()
 
 
 def seed_step(mantissa):
@@ -59,11 +66,18 @@ def seed_step(mantissa):
     return TA[index] - rnd(TB[index] * mantissa, 18)
 
 
+def seed_quadratic(mantissa):
+    """y2 of a Q2.20 mantissa in [2^20, 2^22), unsigned Q1.24."""
+    index = mantissa >> 14
+    offset = mantissa - (index << 14) - (1 << 13)
+    return QA[index] - rnd(QB[index] * offset, 18) + rnd(QC[index] * rnd(offset * offset, 14), 14)
+
+
 def rsqrt(x):
-    """1/sqrt(x) of a Q.20 pivot, Q8.16."""
+    """1/sqrt(x) of a Q.20 pivot, unsigned Q8.20."""
     shift = (21 - lz(x)) // 2
     mantissa = x << (2 * shift)
-    return sat(rnd(seed_step(mantissa) << shift, 4), 0, (1 << 24) - 1)
+    return rnd(seed_quadratic(mantissa) << shift, 4)
 
 
 # Small float format of the job constants: m * 2^(x - 15)
@@ -251,18 +265,18 @@ def factorize(desc, g, w, held=None, track=False, number=1):
         for m in remaining:
             if m != pivot:
                 re, im = _entry(store, pivot, m)
-                v[m] = (sat(rnd(re * y, 20), R_MIN, R_MAX), sat(rnd(im * y, 20), R_MIN, R_MAX))
-        r_diag = sat(rnd(value * y, 20), R_MIN, R_MAX)
-        c_diag = sat(rnd(w[pivot] * y, 24), R_MIN, R_MAX)
+                v[m] = (sat(rnd(re * y, 24), R_MIN, R_MAX), sat(rnd(im * y, 24), R_MIN, R_MAX))
+        r_diag = sat(rnd(value * y, 24), R_MIN, R_MAX)
+        c_diag = sat(rnd(w[pivot] * y, 28), R_MIN, R_MAX)
         e_diag = sat(r_diag - c_diag, R_MIN, R_MAX)
-        levels.append(Level(r=None, inv_r=y, e=e_diag, w=w[pivot], layer=pivot, mod=desc.mods[pivot] if desc.uplink else 0))
+        levels.append(Level(r=None, inv_r=rnd(y, 4), e=e_diag, w=w[pivot], layer=pivot, mod=desc.mods[pivot] if desc.uplink else 0))
         vectors.append((r_diag, v))
 
         if track:
             x = []
             for j in range(layers):
                 re, im = tracking[pivot, j]
-                x.append((sat(rnd(re * y, 20), R_MIN, R_MAX), sat(rnd(im * y, 20), R_MIN, R_MAX)))
+                x.append((sat(rnd(re * y, 24), R_MIN, R_MAX), sat(rnd(im * y, 24), R_MIN, R_MAX)))
             for m in range(layers):
                 vr, vi = v[m]
                 for j in range(layers):
