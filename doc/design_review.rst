@@ -8,8 +8,9 @@ or run that covers it. Each test named is in ``dv/tests/regression.list``.
 Rows 13 to 17 came from a second reading of the plan, and row 18 was found in
 the unit constraints after release 1.0. Rows 19 to 27 came from the review of
 the plan for a priori LLRs, and rows 28 and 29 were found while that mode was
-specified. Row 30 was found in the engine's layout after release 1.1, and
-rows 31 to 33 in a later reading of the design and its constraints.
+specified. Row 30 was found in the engine's layout after release 1.1,
+rows 31 to 33 in a later reading of the design and its constraints, and row
+34 in a search of the precoder's accuracy over correlated channels.
 
 .. list-table::
    :header-rows: 1
@@ -348,3 +349,16 @@ rows 31 to 33 in a later reading of the design and its constraints.
        kit's own register between TT and that corner, with margins on the
        macro's setup and hold checks (``syn/macro_corners.tcl``).
      - ``make pnr-<unit>`` of the units with macros
+   * - 34
+     - A downlink job on two nearly parallel columns of one norm (2 layers,
+       8 antennas, condition number 29.5, QPSK at 16,384 LSB rms) comes out
+       1.4 percent small, at -36.9 dB EVM. The pivot reciprocal's relative
+       error of up to 2.33e-5 enters both r_tt and the row, so R^H R moves
+       the smallest eigenvalue by about ``e K^2 / 2`` at condition number K.
+     - serious
+     - The pivots take a second-order polynomial on the seed table, rounded
+       to Q8.20 with a relative error below 1.2e-6, and the products of the
+       step keep its extra bits (:doc:`preprocessing`, Reciprocal square
+       root).
+     - ``unit_linear`` (``dl_corr_pair``, ``dl_corr_min``), the correlated
+       kind of ``make precoder-evm``

@@ -143,8 +143,12 @@ precoder for channels with a condition number up to 30 when the layer
 symbols have an rms magnitude of at least 4,096 LSB and no sample saturates.
 Steps 1 to 3 round v, u and w to integers, so smaller symbols lose accuracy,
 most on well-conditioned channels, where w is smallest, and with QPSK, whose
-rounding errors repeat on every vector. At 16,384 LSB rms the error lies
-52 dB or more below the output (see `Measured results`_).
+rounding errors repeat on every vector. The rounding of R sets a floor that
+larger symbols do not lower, highest on two nearly parallel columns of one
+norm near a condition number of 30, where the error lies 48 dB below the
+output at 4,096 LSB rms and 49 dB at 16,384. Over the measured channels the
+error lies 49 dB or more below the output at 16,384 LSB rms (see `Measured
+results`_).
 
 Context store
 -------------
@@ -413,19 +417,19 @@ no backpressure.
    * - 8 layers, 32 antennas, alpha 0
      - 30
      - 16,384
-     - -62.2 dB
+     - -61.9 dB
    * - 4 layers, 32 antennas, alpha 3000
      - 10
      - 16,384
-     - -70.7 dB
+     - -71.8 dB
    * - 5 layers, 20 antennas, alpha 100
      - 30
      - 16,384
-     - -60.1 dB
+     - -58.7 dB
    * - 3 layers, 9 antennas, alpha 0
      - 20
      - 16,384
-     - -60.4 dB
+     - -69.3 dB
    * - 1 layer, 8 antennas, alpha 0
      - 1
      - 16,384
@@ -433,9 +437,14 @@ no backpressure.
    * - 8 layers, 32 antennas, rate run
      - 30
      - 16,384
-     - -60.2 dB
-   * - 8 layers, 32 antennas, alpha 0, the sweep's worst 8-layer job at
-       4,096 LSB rms
+     - -63.2 dB
+   * - 2 layers, 8 antennas, alpha 0, two nearly parallel columns of one
+       norm, QPSK, one vector
+     - 29.5
+     - 16,384
+     - -57.1 dB
+   * - 8 layers, 32 antennas, alpha 0, the worst job of the sweep's 8-layer,
+       32-antenna kind at 4,096 LSB rms
      - 1.9
      - 4,096
      - -50.6 dB
@@ -444,6 +453,11 @@ no backpressure.
      - 1
      - 4,096
      - -45.6 dB
+   * - 2 layers, 22 antennas, alpha 0, the sweep's worst job of two nearly
+       parallel columns at 4,096 LSB rms
+     - 29.4
+     - 4,096
+     - -48.0 dB
    * - 8 layers, 32 antennas, orthogonal, QPSK
      - 1
      - 4,125
@@ -452,12 +466,12 @@ no backpressure.
        (not checked)
      - 30
      - 640
-     - -42.6 dB
-   * - 8 layers, 32 antennas, alpha 1606.0, the sweep's worst 8-layer job at
-       640 LSB rms (not checked)
+     - -42.7 dB
+   * - 8 layers, 32 antennas, alpha 1606.0, the worst job of the sweep's
+       8-layer, 32-antenna kind at 640 LSB rms (not checked)
      - 2.5
      - 640
-     - -34.6 dB
+     - -34.7 dB
    * - 8 layers, 32 antennas, orthogonal, QPSK (not checked)
      - 1
      - 2,089
@@ -465,7 +479,7 @@ no backpressure.
    * - 8 layers, 32 antennas, alpha 0 (not checked)
      - 30
      - 256
-     - -35.3 dB
+     - -35.2 dB
 
 ``make precoder-evm`` (``precoder_sweep.py``, outside CI) runs
 ``tb_downlink`` on jobs of three channels of 8 vectors, without saturated
@@ -478,6 +492,15 @@ samples:
   20,000, and of 8 layers and 32 antennas with s_max 20,000, the same
   channels and symbol points at each of ten symbol amplitudes from 640 to
   24,576 LSB rms;
+* correlated jobs, 256 at each of the same amplitudes: 2 layers and 8 to 32
+  antennas with two nearly parallel columns of one norm,
+  ``H = Q diag(s_max, s_max / c) W`` with orthonormal columns in Q,
+  ``W = [1 1; 1 -1] / sqrt(2)`` and c from 28 to 29.5, s_max from 1,000 to
+  20,000, alpha 0, and the random jobs' QAM orders and beta. A channel is
+  kept only if its rounded entries have a condition number of 30 or less,
+  and each channel is the worst of 200 such draws by the model's EVM with
+  the job's symbol points at 16,384 LSB rms and a beta for that channel
+  alone, so the same channels come at every amplitude;
 * orthogonal jobs, the worst found: columns of Hadamard signs of one norm,
   with the normalized diagonal of R just under 2, and QPSK on every layer at
   every component amplitude from 2,048 to 6,144 LSB rms, at 1 layer and 8
@@ -485,59 +508,70 @@ samples:
 
 .. list-table:: Precoder EVM sweep, worst job and jobs above -40 dB, ``make precoder-evm``
    :header-rows: 1
-   :widths: 16 28 28 28
+   :widths: 12 22 22 22 22
 
    * - Symbols (LSB rms)
      - any size, s_max 1,000 to 20,000
      - any size, s_max 20,000
      - 8 layers, 32 antennas, s_max 20,000
+     - 2 layers, nearly parallel columns
    * - 640
      - -28.6 dB, 112 of 256
-     - -31.6 dB, 135 of 256
-     - -34.6 dB, 127 of 256
+     - -31.6 dB, 136 of 256
+     - -34.7 dB, 127 of 256
+     - -33.6 dB, 65 of 256
    * - 1,024
      - -32.1 dB, 32 of 256
      - -38.0 dB, 7 of 256
      - -38.4 dB, 15 of 256
+     - -39.9 dB, 1 of 256
    * - 1,536
      - -35.5 dB, 4 of 256
      - -42.5 dB, 0 of 256
-     - -42.0 dB, 0 of 256
+     - -42.1 dB, 0 of 256
+     - -41.6 dB, 0 of 256
    * - 2,048
      - -39.2 dB, 1 of 256
      - -44.2 dB, 0 of 256
-     - -44.4 dB, 0 of 256
+     - -44.3 dB, 0 of 256
+     - -44.7 dB, 0 of 256
    * - 3,072
      - -43.6 dB, 0 of 256
      - -47.2 dB, 0 of 256
      - -47.6 dB, 0 of 256
+     - -47.1 dB, 0 of 256
    * - 4,096
      - -45.6 dB, 0 of 256
      - -50.6 dB, 0 of 256
      - -50.6 dB, 0 of 256
+     - -48.0 dB, 0 of 256
    * - 6,144
      - -45.9 dB, 0 of 256
-     - -52.1 dB, 0 of 256
+     - -53.6 dB, 0 of 256
      - -54.3 dB, 0 of 256
+     - -47.2 dB, 0 of 256
    * - 8,192
      - -52.2 dB, 0 of 256
-     - -52.3 dB, 0 of 256
-     - -56.7 dB, 0 of 256
+     - -56.4 dB, 0 of 256
+     - -56.6 dB, 0 of 256
+     - -48.6 dB, 0 of 256
    * - 16,384
-     - -53.2 dB, 0 of 256
-     - -52.6 dB, 0 of 256
-     - -61.2 dB, 0 of 256
+     - -58.3 dB, 0 of 256
+     - -58.3 dB, 0 of 256
+     - -61.5 dB, 0 of 256
+     - -49.0 dB, 0 of 256
    * - 24,576
-     - -53.4 dB, 0 of 256
-     - -52.6 dB, 0 of 256
-     - -60.9 dB, 0 of 256
+     - -57.9 dB, 0 of 256
+     - -58.6 dB, 0 of 256
+     - -62.5 dB, 0 of 256
+     - -49.3 dB, 0 of 256
 
 Orthogonal jobs, 2,897 at each size: above -40 dB up to 3,808 LSB rms at 1
 layer and 8 antennas, up to 3,718 at the other two sizes; worst -34.8 dB at
 2,089 LSB rms; worst at 4,096 LSB rms or more -40.7 dB at 4,171 (1 layer, 8
-antennas) and -40.9 dB at 4,125 (the other two). Over all 16,371 jobs, 1,243
+antennas) and -40.9 dB at 4,125 (the other two). Over all 18,931 jobs, 1,310
 miss -40 dB, the largest of them at 3,808 LSB rms, and the worst of the
-8,187 jobs at 4,096 LSB rms or more is -40.7 dB. Every sample was bit-exact
+9,467 jobs at 4,096 LSB rms or more is -40.7 dB. Every sample was bit-exact
 with ``linear_ref.py``.
 
 Quick synthesis of each unit alone at the ASAP7 slow corner with a 3.0 ns

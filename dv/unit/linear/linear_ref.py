@@ -127,15 +127,17 @@ def conditioned_channel(rng, antennas, layers, condition, amplitude):
     return np.round(h.real) + 1j * np.round(h.imag)
 
 
-def spread_channel(rng, antennas, layers, condition, s_max):
-    """H = Q diag(s) W: orthonormal Q, unitary W, singular values falling
-    geometrically from s_max to s_max / condition, entries rounded."""
+def spread_channel(rng, antennas, layers, condition, s_max, right=None):
+    """H = Q diag(s) W: orthonormal Q, unitary W (random unless given as
+    right), singular values falling geometrically from s_max to
+    s_max / condition, entries rounded."""
     def gaussian(rows, cols):
         return rng.standard_normal((rows, cols)) + 1j * rng.standard_normal((rows, cols))
     q, _ = np.linalg.qr(gaussian(antennas, layers))
-    w, _ = np.linalg.qr(gaussian(layers, layers))
+    if right is None:
+        right, _ = np.linalg.qr(gaussian(layers, layers))
     singular = s_max * np.geomspace(1.0, 1.0 / condition, layers)
-    h = (q * singular[np.newaxis, :]) @ w
+    h = (q * singular[np.newaxis, :]) @ right
     return np.round(h.real) + 1j * np.round(h.imag)
 
 
@@ -237,6 +239,8 @@ SWEEP_KINDS = {
     "mixed": (None, None),
     "strong": (None, 20000.0),
     "full": ((MAX_LAYERS, 32), 20000.0),
+    # Drawn by correlated_job
+    "correlated": None,
 }
 
 
@@ -255,6 +259,8 @@ def sweep_job(seed, kind, symbol_rms):
     condition number from 1 to 30, alpha 0 or rho up to 2^20, a random QAM
     order a layer, beta putting the largest float I or Q at 30,000 or 4,000.
     The same seed gives the same channels and symbol points at every rms."""
+    if kind == "correlated":
+        return correlated_job(seed, symbol_rms)
     shape, fixed_s_max = SWEEP_KINDS[kind]
     rng = np.random.default_rng(seed)
     if shape:
@@ -274,6 +280,83 @@ def sweep_job(seed, kind, symbol_rms):
         chans.append((hfull, [qam_symbols(rng, orders, symbol_rms) for _ in range(8)]))
     beta = beta_for(chans, layers, rho, target)
     return dict(layers=layers, antennas=antennas, condition=condition, s_max=s_max, rho=rho,
+                chans=chans, beta=beta)
+
+
+# Right factor of two nearly parallel columns of one norm
+PAIR_RIGHT = np.array([[1.0, 1.0], [1.0, -1.0]]) / np.sqrt(2.0)
+CORRELATED_DRAWS = 200
+
+
+def point_symbols(points, orders, symbol_rms):
+    """8 vectors of QAM symbols whose points come from their own seed."""
+    rng = np.random.default_rng(points)
+    return [qam_symbols(rng, orders, symbol_rms) for _ in range(8)]
+
+
+def model_evm(hfull, layers, rho, beta, symbols):
+    """EVM in dB of the model's precoder against the float precoder on one
+    channel."""
+    desc = Descriptor(direction=DOWNLINK, layers=layers, antennas=hfull.shape[0], rho=rho,
+                      beta=beta, pivot_threshold=0)
+    context = preprocess(desc, hfull)
+    error = 0.0
+    power = 0.0
+    for sym in symbols:
+        x, _, _ = model_linear.precode(context, desc, list(sym) + [0j] * (MAX_LAYERS - layers))
+        x_float = beta / 2**14 * float_precoder(hfull[:, :layers], rho / 256, sym)
+        error += np.sum(np.abs(np.array(x) - x_float) ** 2)
+        power += np.sum(np.abs(x_float) ** 2)
+    return 10 * np.log10(error / power)
+
+
+@functools.lru_cache(maxsize=None)
+def correlated_channels(seed):
+    """Shape, s_max, beta target, QAM orders and three (channel, symbol point
+    seed) pairs of a correlated job. Each channel is the worst of 200 draws
+    by the model's EVM with its own symbol points at 16,384 LSB rms and a
+    beta for that channel alone, so the choice is the same at every rms and
+    saturation does not decide it."""
+    rng = np.random.default_rng(seed)
+    layers = 2
+    antennas = int(rng.integers(8, 33))
+    s_max = float(np.exp(rng.uniform(np.log(1000.0), np.log(20000.0))))
+    target = 30000.0 if rng.random() < 0.5 else 4000.0
+    orders = rng.integers(0, 4, layers)
+    drawn = []
+    for _ in range(3):
+        points = int(rng.integers(1 << 62))
+        symbols = point_symbols(points, orders, 16384)
+        worst = None
+        kept = 0
+        while kept < CORRELATED_DRAWS:
+            condition = rng.uniform(28.0, 29.5)
+            h = spread_channel(rng, antennas, layers, condition, s_max, PAIR_RIGHT)
+
+            # Keep only draws that rounding left at condition number 30 or less
+            if np.linalg.cond(h) > 30.0:
+                continue
+            kept += 1
+            hfull = np.zeros((antennas, MAX_LAYERS), dtype=complex)
+            hfull[:, :layers] = h
+            beta = beta_for([(hfull, symbols)], layers, 0, target)
+            evm = model_evm(hfull, layers, 0, beta, symbols)
+            if worst is None or evm > worst[0]:
+                worst = (evm, hfull)
+        drawn.append((worst[1], points))
+    return layers, antennas, s_max, target, orders, drawn
+
+
+def correlated_job(seed, symbol_rms):
+    """Sweep job of two nearly parallel columns of one norm: H = Q diag(s_max,
+    s_max / c) W with W of PAIR_RIGHT and c from 28 to 29.5, 8 to 32
+    antennas, alpha 0, otherwise as sweep_job. The condition reported is the
+    largest of the three rounded channels."""
+    layers, antennas, s_max, target, orders, drawn = correlated_channels(seed)
+    chans = [(hfull, point_symbols(points, orders, symbol_rms)) for hfull, points in drawn]
+    beta = beta_for(chans, layers, 0, target)
+    condition = max(float(np.linalg.cond(hfull[:, :layers])) for hfull, _ in chans)
+    return dict(layers=layers, antennas=antennas, condition=condition, s_max=s_max, rho=0,
                 chans=chans, beta=beta)
 
 
@@ -320,7 +403,7 @@ def orthogonal_job(seed, layers, antennas, component):
 
 
 def write_generated_dl_case(path, name, job, symbol_rms):
-    """Write a sweep or orthogonal job."""
+    """Write a sweep, orthogonal or typed job."""
     write_dl_job(path, name, job["layers"], job["antennas"], job["chans"], job["rho"],
                  job["beta"], symbol_rms)
     print(f"{name}: downlink N={job['layers']} A={job['antennas']} condition="
@@ -447,6 +530,35 @@ DL_CASES = [
 ]
 
 
+DL_TYPED = [
+    # name, rho, beta, channel (a row an antenna), symbols (a row a vector)
+    # Two nearly parallel columns of one norm, condition number 29.5
+    ("dl_corr_pair", 0, 451,
+     [[-891 + 1945j, -706 + 2032j],
+      [3396 - 1537j, 3291 - 1652j],
+      [1006 + 589j, 817 + 528j],
+      [-511 + 3553j, -505 + 3478j],
+      [90 + 3537j, 178 + 3673j],
+      [66 - 2164j, 54 - 1942j],
+      [-4133 - 76j, -4281 - 377j],
+      [-840 - 635j, -748 - 562j]],
+     [[11585 + 11585j, -11585 - 11585j]]),
+]
+
+
+def typed_job(rho, beta, channel, vectors):
+    """Job of one typed-in channel; returns the job and its symbol rms."""
+    h = np.array(channel)
+    antennas, layers = h.shape
+    hfull = np.zeros((antennas, MAX_LAYERS), dtype=complex)
+    hfull[:, :layers] = h
+    symbols = [np.array(sym) for sym in vectors]
+    symbol_rms = int(round(np.sqrt(np.mean(np.abs(np.array(vectors)) ** 2))))
+    job = dict(layers=layers, antennas=antennas, condition=float(np.linalg.cond(h)), rho=rho,
+               chans=[(hfull, symbols)], beta=beta)
+    return job, symbol_rms
+
+
 def qpsk_rms(component):
     """Symbol rms of QPSK with the given component amplitude, in LSB."""
     return int(round(component * np.sqrt(2)))
@@ -454,12 +566,14 @@ def qpsk_rms(component):
 
 DL_GENERATED = [
     # name, symbol rms, kind and seed of a sweep job, or layers, antennas and
-    # QPSK component amplitude of an orthogonal job: the sweep's worst 8-layer
-    # job at 4,096 and at 640 LSB rms, its worst job of any size at 4,096, and
+    # QPSK component amplitude of an orthogonal job: the worst job of the
+    # sweep's full kind at 4,096 and at 640 LSB rms, of its mixed kind (also
+    # its worst random job) and of its correlated kind at 4,096, and
     # orthogonal jobs on either side of 4,096
     ("dl_full_min", 4096, ("sweep", "full", 300137)),
     ("dl_full_low", 640, ("sweep", "full", 300125)),
     ("dl_mixed_min", 4096, ("sweep", "mixed", 100130)),
+    ("dl_corr_min", 4096, ("sweep", "correlated", 400171)),
     ("dl_orth_min", qpsk_rms(2917), ("orthogonal", 8, 32, 2917)),
     ("dl_orth_low", qpsk_rms(1477), ("orthogonal", 8, 32, 1477)),
 ]
@@ -488,6 +602,10 @@ def main():
     for name, seed, layers, antennas, group, channels, condition, alpha, headroom, symbol_rms in DL_CASES:
         write_dl_case(out / f"{name}.txt", name, seed, layers, antennas, group, channels, condition,
                       alpha, headroom, symbol_rms)
+        dl_names.append(name)
+    for name, rho, beta, channel, vectors in DL_TYPED:
+        job, symbol_rms = typed_job(rho, beta, channel, vectors)
+        write_generated_dl_case(out / f"{name}.txt", name, job, symbol_rms)
         dl_names.append(name)
     for name, symbol_rms, spec in DL_GENERATED:
         write_generated_dl_case(out / f"{name}.txt", name, generated_job(symbol_rms, spec),

@@ -9,6 +9,7 @@ import pathlib
 import re
 import subprocess
 import sys
+import time
 
 import numpy as np
 
@@ -64,32 +65,30 @@ def summarize(draws, results):
     by_kind = collections.defaultdict(list)
     for name, (kind, symbol_rms, params, evm) in results.items():
         by_kind[(kind, symbol_rms)].append((evm, name, params))
-    kinds = sorted({kind for kind, _ in by_kind})
+    present = {kind for kind, _ in by_kind}
+    sweep_kinds = [f"sweep_{kind}" for kind in linear_ref.SWEEP_KINDS if f"sweep_{kind}" in present]
+    other_kinds = sorted(present - set(sweep_kinds))
     lines.append("Worst EVM in dB (jobs above -40 dB) by kind and symbol rms")
-    lines.append("rms    " + "".join(f"{kind:>22}" for kind in kinds if kind.startswith("sweep")))
+    lines.append("rms    " + "".join(f"{kind:>22}" for kind in sweep_kinds))
     for symbol_rms in RMS_GRID:
         cells = []
-        for kind in kinds:
-            if not kind.startswith("sweep"):
-                continue
+        for kind in sweep_kinds:
             entries = by_kind.get((kind, symbol_rms), [])
             worst = max(entries)[0]
             misses = sum(evm > EVM_LIMIT for evm, _, _ in entries)
             cells.append(f"{worst:>8.2f} ({misses:>3} of {len(entries):>3})")
         lines.append(f"{symbol_rms:<7}" + "".join(f"{cell:>22}" for cell in cells))
     lines.append("")
-    lines.append("Worst random job at each rms: name layers antennas condition s_max rho beta EVM")
-    for symbol_rms in RMS_GRID:
-        entries = [entry for kind in kinds if kind.startswith("sweep")
-                   for entry in by_kind.get((kind, symbol_rms), [])]
-        evm, name, params = max(entries)
-        lines.append(f"  {name} {params} {evm:.2f}")
+    lines.append("Worst random job of each kind at each rms: "
+                 "name layers antennas condition s_max rho beta EVM")
+    for kind in sweep_kinds:
+        for symbol_rms in RMS_GRID:
+            evm, name, params = max(by_kind[(kind, symbol_rms)])
+            lines.append(f"  {name} {params} {evm:.2f}")
     lines.append("")
     lines.append("Orthogonal jobs, QPSK from "
                  f"{ORTHOGONAL_RMS[0]} to {ORTHOGONAL_RMS[1]} LSB rms a component step")
-    for kind in kinds:
-        if kind.startswith("sweep"):
-            continue
+    for kind in other_kinds:
         entries = [(symbol_rms, evm) for (k, symbol_rms), values in by_kind.items() if k == kind
                    for evm, _, _ in values]
         misses = [symbol_rms for symbol_rms, evm in entries if evm > EVM_LIMIT]
@@ -126,8 +125,11 @@ def main():
     chunks = [(out / f"cases_{index:03d}", jobs[start:start + CHUNK])
               for index, start in enumerate(range(0, len(jobs), CHUNK))]
     print(f"sweep: writing {len(jobs)} jobs in {len(chunks)} folders")
+    began = time.monotonic()
     with multiprocessing.Pool(args.jobs) as pool:
-        rows = [row for chunk_rows in pool.map(write_chunk, chunks) for row in chunk_rows]
+        written = pool.map(write_chunk, chunks, chunksize=1)
+    rows = [row for chunk_rows in written for row in chunk_rows]
+    print(f"sweep: jobs written in {time.monotonic() - began:.0f} s")
     params = {row.split()[0]: row.split() for row in rows}
 
     # Run the bench, showing its progress lines
