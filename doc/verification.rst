@@ -1049,13 +1049,16 @@ the full case has among those jobs. At 64-QAM and 14 dB the one vector that
 differs from floating-point ML is vector 3,496 (job 1, vector 1,496), so the
 case needs three jobs of 2,000. At mixed QPSK and 256-QAM both differing
 vectors lie in the first job (vectors 425 and 550), so the case needs four.
-The a priori cases are listed in `A priori accuracy runs`_.
+The differing vectors of the other three cases lie past their cuts of 3,000
+vectors: vectors 4,154 and 5,390 at 16-QAM and 3 dB, vector 3,746 at 16-QAM
+and 8 dB, and vectors 3,707, 5,000 and 7,592 at 64-QAM and 8 dB. The a
+priori cases are listed in `A priori accuracy runs`_.
 
-``make accuracy-full JOBS=2`` on the revision that cut the cases passed all
-thirteen runs and gave every figure of the two results tables below
-(`Accuracy results`_ and `A priori accuracy runs`_) again. It took 1,080 s
-and 2,073 s of processor time on the busy machine, against 507 s of
-processor time for the thirteen cut runs in ``make test``.
+``make accuracy-full JOBS=3`` passed all thirteen runs and gave the figures
+of the two results tables below (`Accuracy results`_ and `A priori accuracy
+runs`_). It took 663 s on a machine shared with other work, 58 s of them to
+write the whole cases. Simulation and checks took 1,739 s of processor time,
+against 397 s for the thirteen cut runs in ``make test``.
 
 Note that the vectors of a channel share its matrix, so they are not fully
 independent trials, and the bound does not allow for that. Note also that a
@@ -1084,13 +1087,10 @@ exponent instead.
 Accuracy results
 ~~~~~~~~~~~~~~~~
 
-Measured on the whole cases with the ``top_accuracy_*`` tests, which
-``make test`` then ran on all 10,000 vectors and ``make accuracy-full`` runs
-now, on their own through ``python3 dv/run_tests.py`` with ``--jobs 3``
-after ``make tb cases``. Every run passed
-its testbench checks, so the egress was bit-exact with the model, and every
-job's node count stayed below 65535 (the largest was 37,669 at 16-QAM and
-3 dB).
+Measured with ``make accuracy-full JOBS=3`` on the whole cases. Every run
+passed its testbench checks, so the egress was bit-exact with the model, and
+every job's node count stayed below 65535 (the largest was 37,667 at 16-QAM
+and 3 dB).
 
 .. list-table::
    :header-rows: 1
@@ -1106,70 +1106,141 @@ job's node count stayed below 65535 (the largest was 37,669 at 16-QAM and
    * - ``accuracy_16qam_3db``
      - 100.000% (0.51)
      - 85.4%
-     - 9,999 (99.99%)
+     - 9,998 (99.98%)
      - 163.6
-     - 734,353
-     - 161 s
+     - 734,619
+     - 239 s
    * - ``accuracy_16qam_8db``
      - 100.000% (0.52)
      - 35.2%
-     - 10,000 (100%)
+     - 9,999 (99.99%)
      - 18.0
-     - 156,538
-     - 53 s
+     - 156,719
+     - 55 s
    * - ``accuracy_64qam_8db``
      - 100.000% (0.53)
      - 73.9%
-     - 9,998 (99.98%)
+     - 9,997 (99.97%)
      - 86.1
-     - 396,297
-     - 106 s
+     - 396,562
+     - 125 s
    * - ``accuracy_64qam_14db``
-     - 100.000% (0.60)
+     - 100.000% (0.61)
      - 28.5%
      - 9,999 (99.99%)
      - 10.1
-     - 113,940
-     - 60 s
+     - 114,019
+     - 43 s
    * - ``accuracy_mixed_20db``
      - 100.000% (1.58)
      - 17.2%
      - 9,998 (99.98%)
      - 5.1
      - 129,987
-     - 115 s
-
-The table is from runs made after the regularization weight was widened to
-Q2.24. The figures of the four single-modulation cases did not change with
-it, and the mixed case moved from 99.826 percent (largest error 5.28 LSB)
-and 9,997 hypotheses equal to floating-point ML to the row shown.
+     - 53 s
 
 The hard decisions in the table are the fixed-point hypotheses. The egress
 agrees with them on every vector: its LLR bytes equal the fixed-point
 exhaustive clipped max-log, and the sign of every non-zero LLR equals
-floating-point ML on all 50,000 vectors. In each of the six vectors that
+floating-point ML on all 50,000 vectors. In each of the nine vectors that
 differ, the differing bits leave the egress as LLR 0.
 
-None of the six is a tie. All are precision losses in R. The floating-point
-metrics of the two hypotheses differ by 1.6 to 82 LSB of the fixed-point
-metric, which is below 0.1 LSB of the LLR, and the model's R in place of the
-exact one moves the gap by 7 to 263 LSB the other way. No difference was
-traced to ``z``, ``1/r_ii``, the regularization correction, the block
-exponent or the rounding of the costs. With the Q2.16 weight, the mixed
-case had three such vectors instead, all losses in the regularization
-correction.
+None of the nine is a tie, and all are precision losses in R. The
+floating-point metrics of the two hypotheses differ by 1.6 to 91 LSB of the
+fixed-point metric, which is below 0.1 LSB of the LLR, and the model's R in
+place of the exact one moves the gap by 8 to 219 LSB the other way. The
+table gives the shifts of the gap in LSB of the fixed-point metric, a
+negative shift being one towards the fixed-point hypothesis. No difference
+was traced to ``z``, ``1/r_ii``, the regularization correction, the block
+exponent or the rounding of the costs. Which entries of R move each gap was
+not analyzed.
 
-Processor time is that of the simulation and the check together. On a
-machine loaded by other work, the five runs took 136 to 329 s each on three
-jobs. The case folders are written by ``make cases``, where the model
-searches every vector: ``accuracy_16qam_3db`` takes 60 s of processor time
-and ``accuracy_64qam_8db`` 37 s. ``gen_case.py --jobs N`` writes case
-folders side by side.
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 10 12 12 12 12
 
-At 16-QAM and 3 dB the simulation takes most of the time, and the block
-needs about 73 cycles a vector, where the engines' node rate alone would
-give 13.6. No rate is specified for searches without a cap, and the
-difference was not analyzed.
+   * - Case
+     - Vector (job, index)
+     - Differing bits
+     - Float metric gap
+     - Shift by R
+     - Shift by ``1/r_ii``
+     - Shift by ``z``
+   * - ``accuracy_16qam_3db``
+     - 4,154 (20, 154)
+     - 1
+     - 5.8
+     - -20.9
+     - -1.6
+     - +5.9
+   * - ``accuracy_16qam_3db``
+     - 5,390 (26, 190)
+     - 1
+     - 32.7
+     - -48.9
+     - -12.9
+     - +23.6
+   * - ``accuracy_16qam_8db``
+     - 3,746 (3, 746)
+     - 4
+     - 40.4
+     - -60.8
+     - -2.9
+     - +13.2
+   * - ``accuracy_64qam_8db``
+     - 3,707 (14, 207)
+     - 2
+     - 90.7
+     - -175.8
+     - -9.9
+     - +79.4
+   * - ``accuracy_64qam_8db``
+     - 5,000 (20, 0)
+     - 2
+     - 74.3
+     - -219.3
+     - +11.2
+     - +86.8
+   * - ``accuracy_64qam_8db``
+     - 7,592 (30, 92)
+     - 2
+     - 81.7
+     - -195.4
+     - +25.4
+     - +84.5
+   * - ``accuracy_64qam_14db``
+     - 3,496 (1, 1,496)
+     - 1
+     - 16.9
+     - -121.9
+     - -10.1
+     - +62.0
+   * - ``accuracy_mixed_20db``
+     - 425 (0, 425)
+     - 3
+     - 5.0
+     - -8.4
+     - -0.2
+     - -0.8
+   * - ``accuracy_mixed_20db``
+     - 550 (0, 550)
+     - 1
+     - 1.6
+     - -11.2
+     - +0.1
+     - +7.3
+
+Processor time is that of the whole run, simulation and check together, as
+``dv/run_tests.py`` reports it. The runs shared three jobs, and each took
+about its processor time. ``gen_case.py`` searches every vector with the
+model, and in the same make run it wrote the whole ``accuracy_16qam_3db``
+in 17 s and ``accuracy_64qam_8db`` in 11 s. ``gen_case.py --jobs N`` writes
+case folders side by side.
+
+At 16-QAM and 3 dB the simulation takes most of the time (230 of the
+239 s), and the block needs about 73 cycles a vector, where the engines'
+node rate alone would give 13.6. No rate is specified for searches without
+a cap, and the difference was not analyzed.
 
 Largest LLR error at mixed QPSK and 256-QAM
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1182,28 +1253,30 @@ in the model's tree order and units, then puts in the model's R, ``z``,
 ``V[l] = Rd (Rd - E)``, the floor of each cost, the context's LLR scale, and
 finally the rounding and clips. The last step must reproduce the model's
 LLR bytes, which the testbench shows equal to the egress, or the script
-stops. Run it after ``make cases``:
+stops. Run it on the whole case, which ``make accuracy-full`` writes:
 
 .. code-block:: sh
 
-   python3 dv/model/accuracy_trace.py build/cases/accuracy_mixed_20db
-   python3 dv/model/accuracy_trace.py build/cases/accuracy_mixed_20db --weight-q2-16
+   python3 dv/model/accuracy_trace.py build/cases_full/accuracy_mixed_20db
+   python3 dv/model/accuracy_trace.py build/cases_full/accuracy_mixed_20db --weight-q2-16
 
-The 99.826 percent (largest error 5.28 LSB) measured earlier came from the
-regularization weight in Q2.16, the rule of the specification at the time.
-With ``--weight-q2-16`` the trace reproduces both figures exactly. Every LLR
-beyond 2 LSB belongs to a 256-QAM layer, mostly to the two least
+With the weight in Q2.24, the rule of the specification, the trace finds
+100.000 percent of LLRs within 2 LSB and a largest error of 1.58 LSB over
+all 10,000 vectors, as the egress of the accuracy run does. It takes about
+a minute.
+
+``--weight-q2-16`` rounds the regularization weights to Q2.16 instead. The
+trace then finds 99.823 percent of LLRs within 2 LSB and a largest error of
+5.28 LSB, and it takes about five minutes because it traces 305 vectors.
+Every LLR beyond 2 LSB belongs to a 256-QAM layer, mostly to the two least
 significant bits of a dimension (bits 2 and 3), and none has the wrong
-sign. On those LLRs the weight step moves the value by 2.15 LSB on average
+sign. On those LLRs the weight step moves the value by 2.14 LSB on average
 and by up to 4.52 LSB, while R and ``z`` move it by 0.19 and 0.17 LSB, the
 cost floors by 0.04 LSB, the scale by 0.002 LSB and the final rounding by
 0.27 LSB. A 256-QAM layer's weight is ``rho / 170`` in normalized units, so
 its Q2.16 rounding error is large relative to the weight, and the correction
-multiplies it by ``xmax^2 - x^2`` of up to 224. The errors were therefore an
-effect of that rule and not a fault of the block, which followed it bit for
-bit. With the weight in Q2.24, the rule of the specification now, the trace
-finds 100.000 percent of LLRs within 2 LSB and a largest error of 1.58 LSB,
-and the egress of the accuracy run gives the same figures.
+multiplies it by ``xmax^2 - x^2`` of up to 224. A weight in Q2.16 would
+therefore put LLRs beyond 2 LSB, and the Q2.24 weight keeps them within.
 
 A priori accuracy runs
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1249,9 +1322,9 @@ carry the same channels, samples and a priori LLRs.
 
 The regression's cases are cut as in `Vector counts`_. An extrinsic case
 checks only the LLR figure, which 299 vectors show, and a posterior case the
-hard-decision figure, which 2,995 show. The one vector of the full cases
-that differs from floating-point MAP (vector 8,239 at 64-QAM and 8 dB) lies
-outside the cut.
+hard-decision figure, which 2,995 show. The two vectors of the full cases
+that differ from floating-point MAP (vectors 5,609 and 8,239 at 64-QAM and
+8 dB) lie outside the posterior case's cut of 3,000 vectors.
 
 The channels, N0, rho, LLR scale, clip and budget are those of `Accuracy
 runs`_. The a priori LLR of each bit is drawn from the bit sent,
@@ -1294,13 +1367,12 @@ the first three vectors. Run a case after ``make tb cases``:
 four points in both modes against the same references, as
 ``make model-selftest`` does.
 
-Measured on the whole cases with the ``top_prior_accuracy_*`` entries, which
-``make test`` then ran on all 10,000 vectors and ``make accuracy-full`` runs
-now, through ``dv/run_tests.py --jobs 2`` after ``make tb cases``. Every run
-passed its testbench checks, so the egress was bit-exact with the model, and
-every job's node count stayed below 65535 (the largest was 37,068). The
-egress equals the fixed-point exhaustive MAP on all 80,000 vectors, and no
-bit needed the second form of a counter at ``C'``.
+Measured with ``make accuracy-full JOBS=3`` on the whole cases, in the run
+of `Accuracy results`_. Every run passed its testbench checks, so the egress
+was bit-exact with the model, and every job's node count stayed below 65535
+(the largest was 37,069). The egress equals the fixed-point exhaustive MAP
+on all 80,000 vectors, and no bit needed the second form of a counter at
+``C'``.
 
 .. list-table::
    :header-rows: 1
@@ -1317,58 +1389,61 @@ bit needed the second form of a counter at ``C'``.
      - 80.2%
      - 
      - 221.4
-     - 336 s
+     - 362 s
    * - ``prior_accuracy_16qam_3db_posterior``
      - 100.000% (0.51)
      - 76.4%
      - 10,000 (100%)
      - 136.2
-     - 240 s
+     - 251 s
    * - ``prior_accuracy_16qam_8db_extrinsic``
      - 100.000% (0.52)
      - 30.9%
      - 
      - 28.4
-     - 74 s
+     - 76 s
    * - ``prior_accuracy_16qam_8db_posterior``
      - 100.000% (0.52)
      - 23.7%
      - 10,000 (100%)
      - 17.9
-     - 63 s
+     - 65 s
    * - ``prior_accuracy_64qam_8db_extrinsic``
      - 100.000% (0.53)
      - 68.3%
      - 
      - 124.3
-     - 195 s
+     - 201 s
    * - ``prior_accuracy_64qam_8db_posterior``
      - 100.000% (0.53)
      - 65.2%
-     - 9,999 (99.99%)
+     - 9,998 (99.98%)
      - 82.9
-     - 149 s
+     - 151 s
    * - ``prior_accuracy_64qam_14db_extrinsic``
-     - 100.000% (0.60)
+     - 100.000% (0.59)
      - 26.6%
      - 
      - 16.4
-     - 70 s
+     - 64 s
    * - ``prior_accuracy_64qam_14db_posterior``
-     - 100.000% (0.60)
+     - 100.000% (0.59)
      - 20.7%
      - 10,000 (100%)
      - 11.1
-     - 68 s
+     - 59 s
 
 The within-2-LSB figure of a posterior case is printed and not checked,
 because the requirement applies to extrinsic LLRs. The hard decisions in the
 table are the fixed-point MAP hypotheses; the signs of the non-zero
 posterior LLRs on the egress equal floating-point MAP on all 40,000
-vectors. The one vector that differs (job 32, vector 239 of the 64-QAM 8 dB
-cases) has a floating-point posterior LLR of -0.004 on the differing bit,
-which the egress gives as 0 in posterior output. Simulation takes most of
-the time: 320 of the 336 s of the 16-QAM 3 dB extrinsic case.
+vectors. Two vectors of the 64-QAM 8 dB cases differ, vector 5,609 (job 22,
+vector 109) and vector 8,239 (job 32, vector 239). Each has a
+floating-point posterior LLR of -0.004 on its one differing bit, which the
+egress gives as 0 in posterior output, and a single minimal fixed-point
+leaf. ``prior_accuracy.py`` gives no cause for an a priori vector, and the
+cause of these two was not analyzed. Simulation takes most of the time:
+343 of the 362 s of the 16-QAM 3 dB extrinsic case.
 
 Regression
 ----------
