@@ -30,9 +30,9 @@ rows 31 to 33 in a later reading of the design and its constraints, and row
        take slot and cap at hand-off (:doc:`dispatch`).
      - rate cases ``rate_ul_8x64`` and ``rate_ul_4x64`` meet 4.4 and 2.2
        cycles a vector; the testbench's slot-hold monitor checks the longest
-       slot-to-release time in ``top_slot_hold_ul_8x64`` (435 cycles against
-       450.56) and ``top_slot_hold_ul_4x64`` (227 against 225.28, listed as a
-       known issue)
+       slot-to-release time in ``top_slot_hold_ul_8x64`` (461 cycles against
+       450.56, listed as a known issue) and ``top_slot_hold_ul_4x64`` (217
+       against 225.28)
    * - 2
      - ``D H^H H D + rho I`` penalizes integer symbols, so a 64-QAM layer's
        regularization is 42 times too strong.

@@ -163,11 +163,13 @@ that slot, so the age orders waiting records by vector index. Different
 vectors never have equal ages, but the arbiter resolves a tie to the lower
 engine index.
 
-Serving the oldest vector first keeps the record that blocks the in-order
-release from waiting behind younger ones while the soft-output unit is busy,
-which shortens the time a vector holds its slot. The order does not change any
-result, because caps, credit and LLRs depend only on each vector's own record
-and on the nodes used by earlier vectors.
+Serving the oldest vector first shortens the time a vector holds its slot.
+Only the record at the front of each engine's result FIFO takes part, so the
+record that blocks the in-order release can still wait behind a younger
+vector's record of its own engine while that record loses to older ones at
+the other engines. The order does not change any result, because caps,
+credit and LLRs depend only on each vector's own record and on the nodes
+used by earlier vectors.
 
 A beat taken from an engine is registered once and goes out on ``res_o`` in
 the next cycle. Every field is passed through unchanged except ``nodes`` on

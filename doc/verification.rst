@@ -789,17 +789,17 @@ Measured results
      - Limit
      - Vectors at their cap (case notes)
    * - ``rate_ul_8x64``
-     - 67,812
-     - 4.139
+     - 68,074
+     - 4.155
      - 4.4
-     - 13,180 of 16,384 (80.4%)
+     - 13,178 of 16,384 (80.4%)
    * - ``rate_ul_4x64``
-     - 34,925
-     - 2.132
+     - 35,354
+     - 2.158
      - 2.2
-     - 11,617 of 16,384 (70.9%)
+     - 11,615 of 16,384 (70.9%)
    * - ``rate_dl_8``
-     - 65,943
+     - 65,945
      - 4.025
      - 4.4
      - none (downlink)
@@ -854,16 +854,16 @@ no vector and its run only reports that no slot was held.
      - Bound (cycles)
      - Result (``make test``)
    * - ``rate_ul_8x64``
-     - 435
-     - 11,348
+     - 461
+     - 13,130
      - 450.56
-     - ``top_slot_hold_ul_8x64`` passes
-   * - ``rate_ul_4x64``
-     - 227
-     - 6,250
-     - 225.28
-     - ``top_slot_hold_ul_4x64`` fails, listed in
+     - ``top_slot_hold_ul_8x64`` fails, listed in
        ``dv/tests/known_failures.list``
+   * - ``rate_ul_4x64``
+     - 217
+     - 762
+     - 225.28
+     - ``top_slot_hold_ul_4x64`` passes
    * - ``rate_dl_8``
      - none
      - 

@@ -101,28 +101,28 @@ step.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| uplink, 8 layers 64-QAM, 32 antennas, T 8, base budget 48, credit limit 16, a channel every 96 vectors, every channel drawn from one complex Gaussian distribution at 12 dB SNR, no backpressure, 16,384 vectors | at most 4.4 cycles a vector | 4.154 cycles a vector, 80.4 % of vectors at their cap, bit-exact | `make test` (`top_rate_ul_8x64`) |
-| uplink, 4 layers 64-QAM, T 8, base budget 24, credit limit 8, channels at 8 dB SNR, otherwise the same | at most 2.2 | 2.159, 70.9 % at their cap, bit-exact | `make test` (`top_rate_ul_4x64`) |
+| uplink, 8 layers 64-QAM, 32 antennas, T 8, base budget 48, credit limit 16, a channel every 96 vectors, every channel drawn from one complex Gaussian distribution at 12 dB SNR, no backpressure, 16,384 vectors | at most 4.4 cycles a vector | 4.155 cycles a vector, 80.4 % of vectors at their cap, bit-exact | `make test` (`top_rate_ul_8x64`) |
+| uplink, 4 layers 64-QAM, T 8, base budget 24, credit limit 8, channels at 8 dB SNR, otherwise the same | at most 2.2 | 2.158, 70.9 % at their cap, bit-exact | `make test` (`top_rate_ul_4x64`) |
 | uplink, 8 layers 64-QAM, 32 antennas, T 16, base budget 48, a channel every 96 vectors, every fourth channel at 12 dB SNR and the others at three times its amplitude, no backpressure, 8,192 vectors | none specified | credit limit 48: 4.910 cycles a vector, longest reorder slot hold 711 cycles; credit limit 0: 4.072; bit-exact | `make test` (`top_rate_ul_8x64_weak_groups`, `top_rate_ul_8x64_weak_groups_no_credit`) |
 | downlink, 8 layers, 32 antennas, 16,384 vectors | at most 4.4 | 4.025, bit-exact | `make test` (`top_rate_dl_8`) |
-| longest reorder slot hold in the uplink rate runs | at most 0.8 x 128 vector periods (450.56 and 225.28 cycles) | 435 at 8 layers (vector 11,348); 226 at 4 layers (vector 8,634, above, see known issues) | `make test` (`top_slot_hold_ul_8x64`, `top_slot_hold_ul_4x64`) |
-| LLR accuracy, T = 16 no cap, 4 layers 16-QAM at 3 dB, 8 antennas, rho = N0, LLR scale 8 a nat, clip 127, 10,000 vectors | at least 99 % of LLRs within 2 LSB of floating-point max-log; hard decisions equal to floating-point ML on at least 99.9 % of vectors | 100.000 % within 2 LSB; 99.99 % of hard decisions; 163.6 nodes a vector | `make accuracy-full` (`top_accuracy_16qam_3db`) |
-| same, 4 layers 16-QAM at 8 dB | same | 100.000 %; 100 %; 18.0 nodes | `make accuracy-full` (`top_accuracy_16qam_8db`) |
-| same, 3 layers 64-QAM at 8 dB | same | 100.000 %; 99.98 %; 86.1 nodes | `make accuracy-full` (`top_accuracy_64qam_8db`) |
+| longest reorder slot hold in the uplink rate runs | at most 0.8 x 128 vector periods (450.56 and 225.28 cycles) | 461 at 8 layers (vector 13,130, above, see known issues); 217 at 4 layers (vector 762) | `make test` (`top_slot_hold_ul_8x64`, `top_slot_hold_ul_4x64`) |
+| LLR accuracy, T = 16 no cap, 4 layers 16-QAM at 3 dB, 8 antennas, rho = N0, LLR scale 8 a nat, clip 127, 10,000 vectors | at least 99 % of LLRs within 2 LSB of floating-point max-log; hard decisions equal to floating-point ML on at least 99.9 % of vectors | 100.000 % within 2 LSB; 99.98 % of hard decisions; 163.6 nodes a vector | `make accuracy-full` (`top_accuracy_16qam_3db`) |
+| same, 4 layers 16-QAM at 8 dB | same | 100.000 %; 99.99 %; 18.0 nodes | `make accuracy-full` (`top_accuracy_16qam_8db`) |
+| same, 3 layers 64-QAM at 8 dB | same | 100.000 %; 99.97 %; 86.1 nodes | `make accuracy-full` (`top_accuracy_64qam_8db`) |
 | same, 3 layers 64-QAM at 14 dB | same | 100.000 %; 99.99 %; 10.1 nodes | `make accuracy-full` (`top_accuracy_64qam_14db`) |
 | same, QPSK, 256-QAM, QPSK and 256-QAM layers at 20 dB | same | 100.000 % (largest error 1.58 LSB); 99.98 %; 5.1 nodes | `make accuracy-full` (`top_accuracy_mixed_20db`) |
 | egress hard decisions and LLRs against fixed-point exhaustive ML and clipped max-log, same five runs | equal on every vector | equal on all 50,000 vectors | `make accuracy-full` (`top_accuracy_*`) |
 | same five points in the regression, the first jobs of each case: 3,000 vectors at 16-QAM 3 and 8 dB and 64-QAM 8 dB, 6,000 at 64-QAM 14 dB, 8,000 mixed | at least 99 % of LLRs within 2 LSB and hard decisions equal to floating-point ML on at least 99.9 % of vectors, each shown at one-sided 95 % confidence by a bound on the share of vectors that miss it; egress equal to fixed-point exhaustive ML on every vector | 100.000 % within 2 LSB and no vector with an LLR beyond 2 LSB at every point (bounds 0.037 to 0.100 %); hard decisions unlike floating-point ML on 0, 0, 0, 1 and 2 vectors (bounds 0.100, 0.100, 0.100, 0.079 and 0.079 %); egress equal on all 23,000 vectors | `make test` (`top_accuracy_*`) |
 | stress runs: both directions with every fault kind at random positions, resets in traffic, egress held for thousands of cycles, descriptor fields at their extremes, channel groups of 127 to 129, credit limits 0 to 65535, completion ring full, descriptor ring wrapping past sequence 255 | bit-exact with the model, no watchdog expiry | 8 of 8 cases pass | `make test` (`top_stress_*`) |
-| regularized uplink metric against floating point, rho = N0, mixed QPSK and 256-QAM | below 1 LLR LSB | 0.311 LSB (seed 1); 0.390 LSB over rho from 0.01 to 100 N0, two noise levels and three modulation mixes | `make model-selftest` |
+| regularized uplink metric against floating point, rho = N0, mixed QPSK and 256-QAM | below 1 LLR LSB | 0.276 LSB (seed 1); 0.390 LSB over rho from 0.01 to 100 N0, two noise levels and three modulation mixes | `make model-selftest` |
 | Gram and Cholesky, 8 layers 32 antennas (4 layers) | at most 384 (192) cycles a channel | 324 (177) | `make test` (`unit_gram_chol_tolerance`) |
-| precoder EVM against a floating-point regularized zero-forcing precoder, condition number up to 30, symbols of 16,384 LSB rms | at most -40 dB | -60.1 dB worst of the six unit cases | `make test` (`unit_linear`) |
-| same, condition numbers 1 to 30, 1 to 8 layers, 8 to 32 antennas, s_max 1,000 to 20,000, alpha 0 or a `rho` field up to 2^20, random QAM orders, and QPSK on orthogonal channels of one column norm; symbols of 4,096 LSB rms or more, the smallest for which the figure is given | at most -40 dB | -40.7 dB worst of 8,187 jobs from 4,096 to 24,576 LSB rms (QPSK, 1 layer, 8 antennas, 4,171 LSB rms); -52.6 dB worst at 16,384. Below 4,096, which is not checked, 1,243 of 8,184 jobs miss, the largest at 3,808 LSB rms | `make precoder-evm` |
+| precoder EVM against a floating-point regularized zero-forcing precoder, condition number up to 30, symbols of 16,384 LSB rms | at most -40 dB | -57.1 dB worst of the seven unit cases, on two nearly parallel columns of one norm at condition number 29.5 (`dl_corr_pair`) | `make test` (`unit_linear`) |
+| same, condition numbers 1 to 30, 1 to 8 layers, 8 to 32 antennas, s_max 1,000 to 20,000, alpha 0 or a `rho` field up to 2^20, random QAM orders, QPSK on orthogonal channels of one column norm, and two nearly parallel columns of one norm at condition numbers 28 to 30; symbols of 4,096 LSB rms or more, the smallest for which the figure is given | at most -40 dB | -40.7 dB worst of 9,467 jobs from 4,096 to 24,576 LSB rms (QPSK, 1 layer, 8 antennas, 4,171 LSB rms); two nearly parallel columns: -48.0 dB worst at 4,096 and -49.0 dB at 16,384; -49.0 dB worst of all kinds at 16,384. Below 4,096, which is not checked, 1,310 of 9,464 jobs miss, the largest at 3,808 LSB rms | `make precoder-evm` |
 | Gram and Cholesky results against the reference model, 217 channels | bit-exact | bit-exact | `make test` (`unit_gram_chol_exact`) |
 | engine against fixed-point exhaustive ML and clipped max-log with no cap | equal | equal | `make test` (`unit_tse_big`) |
 | a priori, uplink 8 layers 64-QAM, 32 antennas, budget 48, channel every 96 vectors, 16,384 vectors, a priori stream always valid, a priori information 0.5 | at most 4.4 cycles a vector | extrinsic 4.129, 100.0 % of vectors at their cap, longest slot hold 326 cycles (bound 450.56); posterior 4.132, 97.7 % at their cap, hold 400; bit-exact | `make test` (`top_prior_rate_ul_8x64_*`, `top_prior_slot_hold_ul_8x64_*`) |
 | a priori, uplink 4 layers 64-QAM, budget 24, same conditions | at most 2.2 | extrinsic 2.112, 100.0 % at their cap, hold 176 (bound 225.28); posterior 2.117, 97.9 % at their cap, hold 193; bit-exact | `make test` (`top_prior_rate_ul_4x64_*`, `top_prior_slot_hold_ul_4x64_*`) |
-| a priori accuracy, T = 16 no cap, a priori LLRs at an a priori information of 0.5, 8 antennas, 10,000 vectors a point and mode: 4 layers 16-QAM at 3 and 8 dB, 3 layers 64-QAM at 8 and 14 dB | at least 99 % of extrinsic LLRs within 2 LSB of floating-point max-log; posterior hard decisions equal to floating-point max-log MAP on at least 99.9 % of vectors | extrinsic: 100.000 % within 2 LSB at all four points (largest error 0.51, 0.52, 0.53 and 0.60 LSB); posterior hard decisions: 100 %, 100 %, 99.99 % and 100 % | `make accuracy-full` (`top_prior_accuracy_*`) |
+| a priori accuracy, T = 16 no cap, a priori LLRs at an a priori information of 0.5, 8 antennas, 10,000 vectors a point and mode: 4 layers 16-QAM at 3 and 8 dB, 3 layers 64-QAM at 8 and 14 dB | at least 99 % of extrinsic LLRs within 2 LSB of floating-point max-log; posterior hard decisions equal to floating-point max-log MAP on at least 99.9 % of vectors | extrinsic: 100.000 % within 2 LSB at all four points (largest error 0.51, 0.52, 0.53 and 0.59 LSB); posterior hard decisions: 100 %, 100 %, 99.98 % and 100 % | `make accuracy-full` (`top_prior_accuracy_*`) |
 | same eight runs, block egress against the fixed-point exhaustive MAP result | equal on every vector | equal on all 80,000 vectors | `make accuracy-full` (`top_prior_accuracy_*`) |
 | a priori accuracy in the regression, the first jobs of each case: extrinsic 375, 1,000, 500 and 2,000 vectors, posterior 3,000, 3,000, 3,000 and 4,000 (16-QAM 3 and 8 dB, 64-QAM 8 and 14 dB) | at least 99 % of extrinsic LLRs within 2 LSB and posterior hard decisions equal to floating-point max-log MAP on at least 99.9 % of vectors, each shown at one-sided 95 % confidence by a bound on the share of vectors that miss it; egress equal to the fixed-point exhaustive MAP on every vector | extrinsic: 100.000 % within 2 LSB, no vector with an LLR beyond 2 LSB (bounds 0.80, 0.30, 0.60 and 0.15 %); posterior: no vector unlike floating-point MAP (bounds 0.100, 0.100, 0.100 and 0.075 %); egress equal on all 16,875 vectors | `make test` (`top_prior_accuracy_*`) |
 | engine with a priori LLRs against fixed-point exhaustive MAP (no cap) and its own reference, both output modes, weights up to their largest value | equal, no metric past its width | 1,560 records bit-exact (1,512 with a priori LLRs, 72 aborted), 288 exhaustive and invariant checks, no bound assertion fired | `make test` (`unit_tse_prior`, `unit_tse_prior_big`) |
@@ -138,21 +138,26 @@ step.
 
 In the accuracy runs an LLR of 0 carries no sign, so the hard-decision
 figures are those of the fixed-point hypothesis, which the egress matches on
-every vector. The six vectors of the 50,000 that differ from
+every vector. The nine vectors of the 50,000 that differ from
 floating-point ML leave the egress with LLR 0 on the differing bits.
 `doc/verification.rst` (Accuracy runs) classifies each of them.
 
 ## Known issues
 
-- At 4 layers the longest time a vector holds its reorder slot is 226
-  cycles (vector 8,634 of 16,384) against the bound of 0.8 x 128 x 2.2 =
-  225.28 cycles (`top_slot_hold_ul_4x64`, listed in
-  `dv/tests/known_failures.list`). The registered engine hand-off added up
-  to three cycles to a hold, and the shorter result path took back two.
-  The registered result port moved the hold from 227 to 226 cycles and the
-  rate from 2.158 to 2.159 cycles a vector. At 8 layers it is 435 against
-  450.56. The rates stay within their targets,
-  and no result depends on the hold, because caps depend only on the data.
+- At 8 layers the longest time a vector holds its reorder slot is 461
+  cycles (vector 13,130 of 16,384) against the bound of 0.8 x 128 x 4.4 =
+  450.56 cycles (`top_slot_hold_ul_8x64`, listed in
+  `dv/tests/known_failures.list`), and 6 vectors hold more than 450. A
+  trace outside the regression showed that the record of the oldest
+  vector, at its cap of 64 nodes, waited 64 cycles in its engine's result
+  FIFO behind the records of two younger vectors, because the result
+  arbiter orders only the records at the front of each engine's FIFO. The
+  bound of 6 cycles a node plus the pipeline latency (398 cycles at a cap
+  of 64) has no term for that wait, which depends on the engine each vector
+  lands on, so a small change to the data moves the longest hold by tens of
+  cycles. At 4 layers the longest hold is 217 against 225.28. The rates
+  stay within their targets, and no result depends on the hold, because
+  caps depend only on the data.
 - `make synth` misses 3.0 ns by 27 ps by the layout estimate at `da92390`
   and fails. It missed by 16 ps before the engine's result port was
   registered, after two attempts in an earlier release (a job unit change
@@ -302,9 +307,14 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
 - The requirements set the precoder's -40 dB EVM with no symbol amplitude;
   it holds only from 4,096 LSB rms (`make precoder-evm`). Below that QPSK on
   well-conditioned channels misses up to 3,808 LSB rms (-34.8 dB at 2,089),
-  and random 8-layer jobs at 640 LSB rms reach -34.6 dB. The worst case is
-  the orthogonal channel that the sweep builds; no proof bounds the error of
-  other channels, so a channel worse than it may exist.
+  and random 8-layer jobs at 640 LSB rms reach -34.7 dB. The worst case the
+  sweep finds at 4,096 LSB rms and above is its orthogonal channel; no proof
+  bounds the error of other channels. Symbols that repeat one value on every
+  layer are worse, because on a channel whose strongest direction weights
+  every layer alike they make w small: in a probe of the model (not run on
+  the RTL) 70 of 300 such QPSK jobs at 4,096 LSB rms missed -40 dB, the
+  worst at -30.3 dB. The specification's figure does not yet say which
+  symbols it holds for.
 - CI checks the accuracy figures on the first 375 to 8,000 vectors of each
   accuracy case, with a one-sided 95 percent binomial bound whose trials
   are vectors. The eight vectors of a channel share its matrix, so they are
