@@ -479,7 +479,10 @@ crossing bank_idle -wire near -launch 1100 -capture 1750 \
 crossing cholesky_start -wire near -launch 1100 -capture 1750 \
   -from {kur_context {chol_start_valid_o chol_start_first_o*}} \
   -to {kur_gram_chol {start_valid_i start_first_i*}}
-crossing cholesky_start_context -wire near -launch 2750 -capture register \
+# The capture share holds the hold buffers of these inputs, about 330 ps at
+# WC, because the context store launches some 100 ps before the Gram unit's
+# tree reaches its context and channel registers at BC
+crossing cholesky_start_context -wire near -launch 2550 -capture 300 \
   -from {kur_context {chol_start_ctx_o* chol_start_channel_o*}} \
   -to {kur_gram_chol {start_ctx_i* start_channel_i*}}
 crossing cholesky_start_ready -wire near -launch 1000 -capture 1850 \
