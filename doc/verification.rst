@@ -1505,7 +1505,10 @@ prints. Such a run replaces the coverage data, and ``make coverage`` refuses
 them until a full ``make test`` has run.
 
 The regression runs the model's self-test in its quick form
-(``model_selftest``). The full form (``make model-selftest``) took 1,001 s
+(``model_selftest``). Among its checks are the reciprocal square roots of
+:doc:`preprocessing` against the error bounds stated there, on every
+mantissa and pivot in the full form and on every 97th in the quick one. The
+full form (``make model-selftest``) took 1,001 s
 of a two-core CI run (``taskset -c 0,1``, with layouts running on the other
 cores), so it runs outside CI with the other long model checks. It passed
 40 of 40 checks in 522 s on two cores when it left the regression. Before it left the regression, ``make test

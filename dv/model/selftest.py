@@ -322,6 +322,8 @@ def check_preprocessing(args):
         exact = np.diag(np.linalg.inv(gram)).real
         worst_inverse = max(worst_inverse, np.max(np.abs(np.array(context.inverse_diag) / 2**16 - exact) / exact))
         wrong_root += int(np.argmin(exact) != context.perm[-1] and np.sort(exact)[1] > 1.01 * np.sort(exact)[0])
+    check_reciprocals(args)
+
     exact = [1.0 / k for k in (2, 10, 42, 170)]
     worst_dd = max(abs(preprocess.DD_SCALE[m][m] / 2**24 / exact[m] - 1) for m in range(4))
     report("Cholesky against float", worst_gram < 1e-3 and worst_inverse < 1e-2 and wrong_root == 0,
@@ -337,6 +339,28 @@ def check_preprocessing(args):
             expected_c = 100 * (n0 / 256) / (scale / 256)
             constants_ok &= abs(c.s_job.value() / expected_s - 1) < 1e-4 and abs(c.c_job.value() / expected_c - 1) < 1e-4
     report("job constants", constants_ok, "llr_scale/N0 and clip*N0/llr_scale within 1e-4 over 24 pairs")
+
+
+def check_reciprocals(args):
+    # Every mantissa and pivot, or a stride of them in the quick run
+    stride = 97 if args.quick else 1
+    worst_tangent = 0.0
+    worst_polynomial = 0.0
+    for mantissa in range(1 << 20, 1 << 22, stride):
+        exact = (mantissa / 2**20) ** -0.5
+        worst_tangent = max(worst_tangent, abs(preprocess.seed_step(mantissa) / 2**20 / exact - 1))
+        worst_polynomial = max(worst_polynomial, abs(preprocess.seed_quadratic(mantissa) / 2**24 / exact - 1))
+    worst_pivot = 0.0
+    largest = 0
+    for pivot in range(16, 1 << 22, stride):
+        y = preprocess.rsqrt(pivot)
+        largest = max(largest, y)
+        worst_pivot = max(worst_pivot, abs(y / 2**30 * pivot**0.5 - 1))
+    ok = worst_tangent < 2.33e-5 and worst_polynomial < 2.3e-7 and worst_pivot < 1.2e-6 and largest < 1 << 28
+    report("reciprocal square roots", ok,
+           f"relative error of the tangent {worst_tangent:.3e} (need 2.33e-5), of the pivot polynomial "
+           f"{worst_polynomial:.3e} (need 2.3e-7), of the Q8.20 pivot reciprocal {worst_pivot:.3e} "
+           f"(need 1.2e-6), largest pivot reciprocal {largest} (need below 2^28)")
 
 
 def check_ledger_and_soft_output(args):

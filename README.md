@@ -118,7 +118,7 @@ step.
 | Gram and Cholesky, 8 layers 32 antennas (4 layers) | at most 384 (192) cycles a channel | 324 (177) | `make test` (`unit_gram_chol_tolerance`) |
 | precoder EVM against a floating-point regularized zero-forcing precoder, condition number up to 30, symbols of 16,384 LSB rms | at most -40 dB | -57.1 dB worst of the seven unit cases, on two nearly parallel columns of one norm at condition number 29.5 (`dl_corr_pair`) | `make test` (`unit_linear`) |
 | same, condition numbers 1 to 30, 1 to 8 layers, 8 to 32 antennas, s_max 1,000 to 20,000, alpha 0 or a `rho` field up to 2^20, random QAM orders, QPSK on orthogonal channels of one column norm, and two nearly parallel columns of one norm at condition numbers 28 to 30; symbols of 4,096 LSB rms or more, the smallest for which the figure is given | at most -40 dB | -40.7 dB worst of 9,467 jobs from 4,096 to 24,576 LSB rms (QPSK, 1 layer, 8 antennas, 4,171 LSB rms); two nearly parallel columns: -48.0 dB worst at 4,096 and -49.0 dB at 16,384; -49.0 dB worst of all kinds at 16,384. Below 4,096, which is not checked, 1,310 of 9,464 jobs miss, the largest at 3,808 LSB rms | `make precoder-evm` |
-| Gram and Cholesky results against the reference model, 217 channels | bit-exact | bit-exact | `make test` (`unit_gram_chol_exact`) |
+| Gram and Cholesky results against the reference model, 282 compared cases (200 random channels and directed cases of pivots, ordering, stops, resets, job constants and weights) | bit-exact | bit-exact, 0 of 282 differ | `make test` (`unit_gram_chol_exact`) |
 | engine against fixed-point exhaustive ML and clipped max-log with no cap | equal | equal | `make test` (`unit_tse_big`) |
 | a priori, uplink 8 layers 64-QAM, 32 antennas, budget 48, channel every 96 vectors, 16,384 vectors, a priori stream always valid, a priori information 0.5 | at most 4.4 cycles a vector | extrinsic 4.129, 100.0 % of vectors at their cap, longest slot hold 326 cycles (bound 450.56); posterior 4.132, 97.7 % at their cap, hold 400; bit-exact | `make test` (`top_prior_rate_ul_8x64_*`, `top_prior_slot_hold_ul_8x64_*`) |
 | a priori, uplink 4 layers 64-QAM, budget 24, same conditions | at most 2.2 | extrinsic 2.112, 100.0 % at their cap, hold 176 (bound 225.28); posterior 2.117, 97.9 % at their cap, hold 193; bit-exact | `make test` (`top_prior_rate_ul_4x64_*`, `top_prior_slot_hold_ul_4x64_*`) |
