@@ -43,7 +43,7 @@ into antenna samples with the same channel preprocessing.
   a 128-vector FIFO, penalties in every metric with the radius widened for
   extrinsic output, leaf searches over every level with penalties, and
   extrinsic or posterior LLRs by descriptor. Plain jobs and the downlink
-  give exactly the results of release 1.0.
+  do not depend on the a priori mode.
 
 ## Documents
 
@@ -131,8 +131,8 @@ step.
 | proofs of the dispatcher, ledger and reorder buffer (4-entry buffer, 2 engines), with plain and a priori jobs (FIFO head, pop, hand-off of la and a_max, slot-store write) | pass | safety and progress pass bounded at 16 cycles and every cover is reached within 12 (`make formal`, 219 s on a loaded machine, 187 s without the a priori part, and 692 s at a load average of 21 to 33 for the last run, whose safety task took as long as the previous harness's run beside it); safety proved unbounded by k-induction, and the hand-off and release bounds (6 and 5 cycles) proved by k-induction at depth 8 from every reachable state of the prompt environment (`make formal-induction`, 462 s at a load average of about 20: 441 s safety, 20 s progress) | `make formal`, `make formal-induction` |
 | one-line RTL faults | every row killed, proved or one of two waivers | 32 killed, 10 proved, 2 waived, 2 removed, none open (14 rows on the a priori lines: 10 killed, two of them after checks were added to the a priori unit bench and the engine bench, and 4 proved, one of them on a wrapper that limits the path index to the values its parent drives); the proof method caught 7 of 7 control faults | `make mutants` |
 | CI run time, `.ci/run` on a clean clone with an empty HOME | at most 45 minutes on two cores (`taskset -c 0,1`), about 30 on eight | two cores: 2,422 s (40.4 minutes) and 4,814 s of processor time at revision `647b6e7`, on a machine without other large jobs: elab 2, test 1,353 (152 passed, 0 failed, 1 known failure), mutants 1,067 (44 passed), with formal 631, coverage 354 (99.6 % / 99.4 %, 80 of 80 cover points) and lint 206 beside them. The same measurement at `022d2c1` took 3,525 s (see known issues) | `.ci/run` |
-| whole block at the ASAP7 slow corner, 3.0 ns, with the a priori mode | no negative slack | 4,749,974 cells (the twelve engines 3,937,608, the a priori unit 10,519) at `da92390`, with the engine's registered result port and the WC macro derate; worst setup slack -27 ps by the layout estimate, on registers that drive unit ports against port times that synthesis sets itself (the engine's `res_o`, then the Gram and Cholesky unit's `row_o` at -14.7 ps), so the target fails (see known issues); at `a243647` (-16 ps) every path through the ports of the misses met the clock by 421.9 ps or more in a timing of that netlist across the unit borders, run by hand without wires, and both ends of each met its crossing row in the unit layouts, and the engine's `res_o` paths were not timed so (`syn/README.rst`, Whole block); -460 ps by netlist timing, from the job unit into the Gram and Cholesky unit, which is pessimistic. Before the a priori mode: 3,743,832 cells, +11 ps | `make synth` |
-| unit layouts, WC and BC corners, 3.0 ns, one engine and every other unit at full size, each against the crossing budgets of `syn/crossings.tcl`, with minimum input delays from the launching unit's clock tree at each corner, the reset release timed for recovery and removal, and the register-file macro arcs derated per corner | every net routed, no DRC, no negative setup, hold, recovery or removal slack, routed netlist equal to RTL | With the reset release row and the macro derates, 10 units pass every check: `kur_regs`, `kur_dma`, `kur_stream`, `kur_prior`, `kur_soft_output`, `kur_dispatch` (92,974 cells, WC 23.1 / 18.5 ps, with the engine's start row of `503f248`), `kur_job` and `kur_context` (both with the mended job close), the solver `kur_trisolve` (188,827 cells, 297.1 / 60.1 ps) and the MAC array `kur_mac_array` with its loader idle flag (432,151 cells, 16.9 / 44.0 ps); worst passing WC setup slack +14.4 ps (`kur_stream`), worst hold or removal slack +6.9 ps (`kur_prior`, BC hold). `kur_gram_chol` misses WC setup by 10.4 ps after two attempts (see known issues). The engine (415,175 cells, `503f248`) misses WC setup after two attempts: -66.8 ps and -2.4 ps of BC hold by the make target, whose sign-off lacks most of the engine's wires, and -17.1 ps with BC hold met (14.7 ps) in a timing by hand with every wire; every net is routed with no DRC, recovery and removal are met, and its routed netlist is proved in all 17 part jobs (see known issues). Figures and revisions in `syn/README.rst`, Layout | `make pnr` (`make pnr-<unit>`) |
+| whole block at the ASAP7 slow corner, 3.0 ns, with the a priori mode | no negative slack | 4,757,509 cells (the twelve engines 3,937,608, the Gram and Cholesky unit 183,677, the a priori unit 10,519) at `f637ceb`, with the engine's registered result port and the WC macro derate; worst setup slack -27 ps by the layout estimate, on registers that drive unit ports against port times that synthesis sets itself (the engine's `res_o`, then the Gram and Cholesky unit's `row_o` at -20.0 ps), so the target fails (see known issues); at `a243647` (-16 ps) every path through the ports of the misses met the clock by 421.9 ps or more in a timing of that netlist across the unit borders, run by hand without wires, and both ends of each met its crossing row in the unit layouts, and the engine's `res_o` paths were not timed so (`syn/README.rst`, Whole block); -530 ps by netlist timing, from the dispatcher's result arbiter into the soft-output unit, which is pessimistic. Before the a priori mode: 3,743,832 cells, +11 ps | `make synth` |
+| unit layouts, WC and BC corners, 3.0 ns, one engine and every other unit at full size, each against the crossing budgets of `syn/crossings.tcl`, with minimum input delays from the launching unit's clock tree at each corner, the reset release timed for recovery and removal, and the register-file macro arcs derated per corner | every net routed, no DRC, no negative setup, hold, recovery or removal slack, routed netlist equal to RTL | With the reset release row and the macro derates, 11 units pass every check: `kur_regs`, `kur_dma`, `kur_stream`, `kur_prior`, `kur_soft_output`, `kur_dispatch` (92,974 cells, WC 23.1 / 18.5 ps, with the engine's start row of `503f248`), `kur_job` (with the mended job close), `kur_context` and the Gram and Cholesky unit `kur_gram_chol` (212,160 cells, WC 60.3 / 47.2 ps, BC 185.5 / 22.4 ps, with the Q8.20 pivot reciprocal), both at `c2b6d9c` under the moved start context row, the solver `kur_trisolve` (188,827 cells, 297.1 / 60.1 ps) and the MAC array `kur_mac_array` with its loader idle flag (432,151 cells, 16.9 / 44.0 ps); worst passing WC setup slack +14.4 ps (`kur_stream`), worst hold or removal slack +6.1 ps (`kur_context`, BC hold). The engine (415,175 cells, `503f248`) misses WC setup after two attempts: -66.8 ps and -2.4 ps of BC hold by the make target, whose sign-off lacks most of the engine's wires, and -17.1 ps with BC hold met (14.7 ps) in a timing by hand with every wire; every net is routed with no DRC, recovery and removal are met, and its routed netlist is proved in all 17 part jobs (see known issues). Figures and revisions in `syn/README.rst`, Layout | `make pnr` (`make pnr-<unit>`) |
 | block netlist with two engines, from random state: `ul_smoke` (one plain job), `prior_reset_first_beat` (an a priori start marker offered in the first cycle after a reset, then two a priori jobs) and `prior_smoke` (two a priori jobs, extrinsic and posterior output) | egress bit-exact | 33 of 33, 66 of 66 and 34 of 34 checks at `da92390`, with the engine's registered result port, egress bit-exact, the first-cycle beat not taken on the edge that ends the reset and taken 87 cycles after it was offered | `make gate-top GATE_SIZE=reduced GATE_CASE=<case>` |
 | block netlist from unknown state, full size and with two engines | every control output known after reset, the a priori port's tready among them | 792 of 792 checks on each (11 control outputs in 72 cycles) at `da92390`; 594 of 792 fail on each with the reset held off, the a priori tready in 72 of 72 cycles | `make gate-reset`, `make gate-reset GATE_SIZE=reduced` |
 
@@ -158,8 +158,8 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   cycles. At 4 layers the longest hold is 217 against 225.28. The rates
   stay within their targets, and no result depends on the hold, because
   caps depend only on the data.
-- `make synth` misses 3.0 ns by 27 ps by the layout estimate at `da92390`
-  and fails. It missed by 16 ps before the engine's result port was
+- `make synth` misses 3.0 ns by 27 ps by the layout estimate at `f637ceb`
+  (and at `da92390`) and fails. It missed by 16 ps before the engine's result port was
   registered, after two attempts in an earlier release (a job unit change
   from -40 ps, and a higher effort, a speed goal and units built in place,
   best -15.4 ps). The misses are registers that drive unit ports (the
@@ -171,7 +171,8 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   no make target, and each end met its crossing row in the unit layouts. The
   paths from the engine's `res_o` were not timed so. No run times the wires
   between units. By netlist timing (ideal clock, wires from the area) the
-  worst path is -460 ps, from the job unit into the Gram and Cholesky unit.
+  worst path is -530 ps, from the dispatcher's result arbiter into the
+  soft-output unit.
 - Gate-level simulation of a top-level case runs on a netlist of the block
   with two engines (`make synth-reduced`). A case took 12.2 to 13.4 GB and
   12 to 34 minutes on its 1.46-million-cell netlist, and at the ratio seen
@@ -198,15 +199,6 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   its reason, from the register record. Some bits of the Gram and Cholesky
   unit (among them the unused register of its constant program) and the top
   bit of the engine's clip distance could be narrowed and have not been.
-- The layouts with the timed reset release, the macro derates and the
-  loader's idle flag are not complete. `kur_gram_chol` misses WC setup by
-  10.4 ps after two attempts (`make pnr-kur_gram_chol`: -39.3 ps, then
-  -10.4 ps without the repair after global routing). Its misses are the
-  start context inputs (`start_channel_i`, `start_ctx_i`) into `channel_q`
-  and `ctx_q`, behind about 100 ps of BC hold buffers, because the context
-  store launches at 72 ps at BC and the unit's tree reaches those registers
-  at about 182 ps. Moving part of the `cholesky_start_context` row from the
-  context store's launch to the Gram unit's capture was not tried.
 - The engine misses WC setup after two attempts (`make pnr-kur_tse`). The
   layout at `503f248` gives -66.8 ps at WC and -2.4 ps of hold at BC in the
   make target's sign-off, and -17.1 ps at WC with every other check met in
@@ -340,8 +332,11 @@ layout estimate, on port times that synthesis sets itself, and the engine's
 layout by 43.2 ps at WC and 5.0 ps of hold at BC, whose routed netlist is
 proved equal to its RTL in two of its six parts only. Since the release the
 engine's layout misses by 17.1 ps at WC with every wire (66.8 ps in the
-make target's sign-off) and its netlist is proved in all 17 part jobs, the
-Gram and Cholesky unit misses by 10.4 ps under the timed reset release, and
+make target's sign-off) and its netlist is proved in all 17 part jobs, and
 the whole-block synthesis misses by 27 ps with the engine's registered
-result port (see known issues). Not run for the
+result port (see known issues). Since the release the pivot reciprocal of
+the Cholesky factorization is finer, so that the precoder holds -40 dB on
+channels with two nearly parallel columns. The factor's integer results,
+and with them the LLRs and downlink samples of some vectors, differ from
+release 1.1, and the Gram and Cholesky unit passes its layout. Not run for the
 release: the top-level case on the full-size netlist.
