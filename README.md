@@ -159,20 +159,20 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   stay within their targets, and no result depends on the hold, because
   caps depend only on the data.
 - `make synth` misses 3.0 ns by 27 ps by the layout estimate at `f637ceb`
-  (and at `da92390`) and fails. It missed by 16 ps before the engine's result port was
-  registered, after two attempts in an earlier release (a job unit change
-  from -40 ps, and a higher effort, a speed goal and units built in place,
-  best -15.4 ps). The misses are registers that drive unit ports (the
-  engine's `res_o`, `row_o` of the Gram and Cholesky unit, `release_ctx_o`,
-  the dispatcher's `res_o`, `err_o`) against port times that synthesis sets
-  itself, and above 4 million cells synthesis no longer times the paths
-  across unit borders. On the netlist of `a243647` those paths met the clock
-  by 421.9 ps or more in a timing by hand (ideal clock, no wires), which has
-  no make target, and each end met its crossing row in the unit layouts. The
-  paths from the engine's `res_o` were not timed so. No run times the wires
-  between units. By netlist timing (ideal clock, wires from the area) the
-  worst path is -530 ps, from the dispatcher's result arbiter into the
-  soft-output unit.
+  (and at `da92390`) and fails. It missed by 16 ps before the engine's
+  result port was registered, after two attempts in an earlier release (a
+  job unit change from -40 ps, and a higher effort, a speed goal and units
+  built in place, best -15.4 ps). The misses are registers that drive unit
+  ports (the engine's `res_o`, `row_o` of the Gram and Cholesky unit,
+  `release_ctx_o`, the dispatcher's `res_o`, `err_o`) against port times
+  that synthesis sets itself, and above 4 million cells synthesis no longer
+  times the paths across unit borders. On the netlist of `a243647` those
+  paths met the clock by 421.9 ps or more in a timing by hand (ideal clock,
+  no wires), which has no make target, and each end met its crossing row in
+  the unit layouts. The paths from the engine's `res_o` were not timed so.
+  No run times the wires between units. By netlist timing (ideal clock,
+  wires from the area) the worst path is -530 ps, from the dispatcher's
+  result arbiter into the soft-output unit.
 - Gate-level simulation of a top-level case runs on a netlist of the block
   with two engines (`make synth-reduced`). A case took 12.2 to 13.4 GB and
   12 to 34 minutes on its 1.46-million-cell netlist, and at the ratio seen
