@@ -143,10 +143,10 @@ precoder for channels with a condition number up to 30 when the layer
 symbols have an rms magnitude of at least 4,096 LSB and no sample saturates.
 Steps 1 to 3 round v, u and w to integers, so smaller symbols lose accuracy,
 most on well-conditioned channels, where w is smallest, and with QPSK, whose
-rounding errors repeat on every vector. The rounding of R sets a floor that
-larger symbols do not lower, highest on two nearly parallel columns of one
-norm near a condition number of 30, where the error lies 48 dB below the
-output at 4,096 LSB rms and 49 dB at 16,384. Over the measured channels the
+rounding errors repeat on every vector. The rounding of the factor sets a
+floor that larger symbols do not lower, highest on two nearly parallel
+columns of one norm near a condition number of 30, where the error lies
+48 dB below the output at 4,096 LSB rms and 49 dB at 16,384. Over the measured channels the
 error lies 49 dB or more below the output at 16,384 LSB rms (see `Measured
 results`_).
 

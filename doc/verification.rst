@@ -1541,8 +1541,8 @@ step ends. Every step reports its wall-clock time and its processor time
 when an earlier one fails, and any failure fails the run.
 
 On two cores (``taskset -c 0,1``), on a clean clone with an empty HOME and
-the machine otherwise quiet, ``.ci/run`` took 2,422 s at revision
-``647b6e7``. The proof ran beside the regression, and the coverage and the
+the machine otherwise quiet, ``.ci/run`` took 2,122 s at revision
+``6935440``. The proof ran beside the regression, and the coverage and the
 lint beside the mutants.
 
 .. list-table::
@@ -1554,28 +1554,28 @@ lint beside the mutants.
      - Processor time (s)
    * - ``make elab``
      - 2
-     - 2
+     - 1
    * - ``make test``
-     - 1,353
-     - 2,385
+     - 1,214
+     - 2,195
    * - ``make formal``
-     - 631
-     - 306
+     - 471
+     - 232
    * - ``make mutants``
-     - 1,067
-     - 1,748
+     - 906
+     - 1,484
    * - ``make coverage``
-     - 354
-     - 300
+     - 302
+     - 256
    * - ``make lint``
-     - 206
-     - 75
+     - 140
+     - 61
    * - all steps
-     - 2,422
-     - 4,814
+     - 2,122
+     - 4,230
 
-The same measurement at ``022d2c1`` took 3,525 s (see the README's known
-issues).
+The same measurement took 2,422 s at ``647b6e7`` and 3,525 s at
+``022d2c1`` (see the README's known issues).
 
 Coverage
 --------
@@ -1841,13 +1841,12 @@ entries, and random initial state is a run option.
 Results
 ~~~~~~~
 
-With the regression's accuracy cases cut to their first jobs,
-``make coverage JOBS=2`` after ``make test JOBS=2`` passed 205 checks on
-the data of 116 top-level runs and the 11 unit benches. It gave 99.6 percent
-of lines and 99.4 percent of branches after exclusions, 97.8 and 96.1
-percent before, and 80 of 80 cover points, the figures of the README, and
-took 140 s and 241 s of processor time with the unit benches built from
-scratch.
+In the two-core ``.ci/run`` at ``6935440`` (see `Regression`_),
+``make coverage`` after ``make test`` passed 209 checks on the data of 120
+top-level runs and the unit benches. It gave 99.6 percent of lines and
+99.5 percent of branches after exclusions, 97.8 and 96.2 percent before,
+and 80 of 80 cover points, the figures of the README, and took 302 s and
+256 s of processor time with the unit benches built from scratch.
 
 The figures below come from ``make coverage JOBS=3`` after ``make test JOBS=3``
 on 8 shared cores (204 checks, all passing). They take the data of 110

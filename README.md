@@ -127,10 +127,10 @@ step.
 | a priori accuracy in the regression, the first jobs of each case: extrinsic 375, 1,000, 500 and 2,000 vectors, posterior 3,000, 3,000, 3,000 and 4,000 (16-QAM 3 and 8 dB, 64-QAM 8 and 14 dB) | at least 99 % of extrinsic LLRs within 2 LSB and posterior hard decisions equal to floating-point max-log MAP on at least 99.9 % of vectors, each shown at one-sided 95 % confidence by a bound on the share of vectors that miss it; egress equal to the fixed-point exhaustive MAP on every vector | extrinsic: 100.000 % within 2 LSB, no vector with an LLR beyond 2 LSB (bounds 0.80, 0.30, 0.60 and 0.15 %); posterior: no vector unlike floating-point MAP (bounds 0.100, 0.100, 0.100 and 0.075 %); egress equal on all 16,875 vectors | `make test` (`top_prior_accuracy_*`) |
 | engine with a priori LLRs against fixed-point exhaustive MAP (no cap) and its own reference, both output modes, weights up to their largest value | equal, no metric past its width | 1,560 records bit-exact (1,512 with a priori LLRs, 72 aborted), 288 exhaustive and invariant checks, no bound assertion fired | `make test` (`unit_tse_prior`, `unit_tse_prior_big`) |
 | starts that wait in the engine's hand-off register behind a refused result record, with every vector bit-exact | a directed case that makes it happen many times | 78 in the engine bench's two wait cases (52 and 26, against minimums of 20 and 12); 75 at the top level with the testbench stalling the result path (minimum 40) | `make test` (`unit_tse`, `top_corner_result_fifo_full`) |
-| RTL line and branch coverage over the regression and unit benches | at least 90 % | 97.8 % of lines and 96.0 % of branches before exclusions; 99.6 % and 99.4 % after 84 excluded points, each with its reason; 80 of 80 cover points hit, 11 of them on the a priori mode (skip, widened visit, empty record, start staged in a path's last step, codes 9 to 11, dropped older frame, full FIFO, extrinsic and posterior output) | `make coverage` |
+| RTL line and branch coverage over the regression and unit benches | at least 90 % | 97.8 % of lines and 96.2 % of branches before exclusions; 99.6 % and 99.5 % after 84 excluded points, each with its reason; 80 of 80 cover points hit, 11 of them on the a priori mode (skip, widened visit, empty record, start staged in a path's last step, codes 9 to 11, dropped older frame, full FIFO, extrinsic and posterior output) | `make coverage` |
 | proofs of the dispatcher, ledger and reorder buffer (4-entry buffer, 2 engines), with plain and a priori jobs (FIFO head, pop, hand-off of la and a_max, slot-store write) | pass | safety and progress pass bounded at 16 cycles and every cover is reached within 12 (`make formal`, 219 s on a loaded machine, 187 s without the a priori part, and 692 s at a load average of 21 to 33 for the last run, whose safety task took as long as the previous harness's run beside it); safety proved unbounded by k-induction, and the hand-off and release bounds (6 and 5 cycles) proved by k-induction at depth 8 from every reachable state of the prompt environment (`make formal-induction`, 462 s at a load average of about 20: 441 s safety, 20 s progress) | `make formal`, `make formal-induction` |
 | one-line RTL faults | every row killed, proved or one of two waivers | 32 killed, 10 proved, 2 waived, 2 removed, none open (14 rows on the a priori lines: 10 killed, two of them after checks were added to the a priori unit bench and the engine bench, and 4 proved, one of them on a wrapper that limits the path index to the values its parent drives); the proof method caught 7 of 7 control faults | `make mutants` |
-| CI run time, `.ci/run` on a clean clone with an empty HOME | at most 45 minutes on two cores (`taskset -c 0,1`), about 30 on eight | two cores: 2,422 s (40.4 minutes) and 4,814 s of processor time at revision `647b6e7`, on a machine without other large jobs: elab 2, test 1,353 (152 passed, 0 failed, 1 known failure), mutants 1,067 (44 passed), with formal 631, coverage 354 (99.6 % / 99.4 %, 80 of 80 cover points) and lint 206 beside them. The same measurement at `022d2c1` took 3,525 s (see known issues) | `.ci/run` |
+| CI run time, `.ci/run` on a clean clone with an empty HOME | at most 45 minutes on two cores (`taskset -c 0,1`), about 30 on eight | two cores: 2,122 s (35.4 minutes) and 4,230 s of processor time at revision `6935440`, on a machine without other large jobs: elab 2, test 1,214 (152 passed, 0 failed, 1 known failure), mutants 906 (44 passed), with formal 471, coverage 302 (99.6 % / 99.5 %, 80 of 80 cover points) and lint 140 beside them. The same measurement took 2,422 s at `647b6e7` and 3,525 s at `022d2c1` (see known issues) | `.ci/run` |
 | whole block at the ASAP7 slow corner, 3.0 ns, with the a priori mode | no negative slack | 4,757,509 cells (the twelve engines 3,937,608, the Gram and Cholesky unit 183,677, the a priori unit 10,519) at `f637ceb`, with the engine's registered result port and the WC macro derate; worst setup slack -27 ps by the layout estimate, on registers that drive unit ports against port times that synthesis sets itself (the engine's `res_o`, then the Gram and Cholesky unit's `row_o` at -20.0 ps), so the target fails (see known issues); at `a243647` (-16 ps) every path through the ports of the misses met the clock by 421.9 ps or more in a timing of that netlist across the unit borders, run by hand without wires, and both ends of each met its crossing row in the unit layouts, and the engine's `res_o` paths were not timed so (`syn/README.rst`, Whole block); -530 ps by netlist timing, from the dispatcher's result arbiter into the soft-output unit, which is pessimistic. Before the a priori mode: 3,743,832 cells, +11 ps | `make synth` |
 | unit layouts, WC and BC corners, 3.0 ns, one engine and every other unit at full size, each against the crossing budgets of `syn/crossings.tcl`, with minimum input delays from the launching unit's clock tree at each corner, the reset release timed for recovery and removal, and the register-file macro arcs derated per corner | every net routed, no DRC, no negative setup, hold, recovery or removal slack, routed netlist equal to RTL | With the reset release row and the macro derates, 11 units pass every check: `kur_regs`, `kur_dma`, `kur_stream`, `kur_prior`, `kur_soft_output`, `kur_dispatch` (92,974 cells, WC 23.1 / 18.5 ps, with the engine's start row of `503f248`), `kur_job` (with the mended job close), `kur_context` and the Gram and Cholesky unit `kur_gram_chol` (212,160 cells, WC 60.3 / 47.2 ps, BC 185.5 / 22.4 ps, with the Q8.20 pivot reciprocal), both at `c2b6d9c` under the moved start context row, the solver `kur_trisolve` (188,827 cells, 297.1 / 60.1 ps) and the MAC array `kur_mac_array` with its loader idle flag (432,151 cells, 16.9 / 44.0 ps); worst passing WC setup slack +14.4 ps (`kur_stream`), worst hold or removal slack +6.1 ps (`kur_context`, BC hold). The engine (415,175 cells, `503f248`) misses WC setup after two attempts: -66.8 ps and -2.4 ps of BC hold by the make target, whose sign-off lacks most of the engine's wires, and -17.1 ps with BC hold met (14.7 ps) in a timing by hand with every wire; every net is routed with no DRC, recovery and removal are met, and its routed netlist is proved in all 17 part jobs (see known issues). Figures and revisions in `syn/README.rst`, Layout | `make pnr` (`make pnr-<unit>`) |
 | block netlist with two engines, from random state: `ul_smoke` (one plain job), `prior_reset_first_beat` (an a priori start marker offered in the first cycle after a reset, then two a priori jobs) and `prior_smoke` (two a priori jobs, extrinsic and posterior output) | egress bit-exact | 33 of 33, 66 of 66 and 34 of 34 checks at `da92390`, with the engine's registered result port, egress bit-exact, the first-cycle beat not taken on the edge that ends the reset and taken 87 cycles after it was offered | `make gate-top GATE_SIZE=reduced GATE_CASE=<case>` |
@@ -234,10 +234,11 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   saturated field, so a late statistics pulse after an abort would show
   only in the sweep points that end with code 0.
 - Two-core CI times differ between runs by more than the target's margin.
-  `.ci/run` took 2,422 s at `647b6e7` and 3,525 s at `022d2c1` (4,814 s
-  and 7,022 s of processor time), both on a clean clone with the machine
-  otherwise quiet, although the later revision only adds five unit cases.
-  The cause was not found, so a run can still exceed the 45-minute target.
+  `.ci/run` took 2,122 s at `6935440`, 2,422 s at `647b6e7` and 3,525 s at
+  `022d2c1` (4,230 s, 4,814 s and 7,022 s of processor time), each on a
+  clean clone with the machine otherwise quiet, although the revisions
+  differ by a few unit cases and one RTL module. The cause was not found,
+  so a run can still exceed the 45-minute target.
 - Searches with no cap at 4-layer 16-QAM and 3 dB run at about 73 cycles a
   vector against 13.6 from the engines' node rate alone. No rate is
   specified for uncapped searches. The likely cause, not measured, is the
