@@ -139,16 +139,19 @@ step 4. The MAC array reports the number of saturated samples of each
 vector (0 to A) once its last beat has left, and the job adds them up.
 
 The arithmetic keeps the output within -40 dB EVM of the floating-point
-precoder for channels with a condition number up to 30 when the layer
-symbols have an rms magnitude of at least 4,096 LSB and no sample saturates.
-Steps 1 to 3 round v, u and w to integers, so smaller symbols lose accuracy,
-most on well-conditioned channels, where w is smallest, and with QPSK, whose
-rounding errors repeat on every vector. The rounding of the factor sets a
-floor that larger symbols do not lower, highest on two nearly parallel
-columns of one norm near a condition number of 30, where the error lies
-48 dB below the output at 4,096 LSB rms and 49 dB at 16,384. Over the measured channels the
-error lies 49 dB or more below the output at 16,384 LSB rms (see `Measured
-results`_).
+precoder for channels with a condition number up to 30 when the symbols are
+drawn independently for every layer and vector, have an rms magnitude of at
+least 4,096 LSB, and no sample saturates. Steps 1 to 3 round v, u and w to
+integers, so smaller symbols lose accuracy, most where w is small: on
+well-conditioned channels, with QPSK, whose rounding errors repeat on every
+vector, and for symbols along the strongest direction of a poorly
+conditioned channel, such as one symbol repeated on every layer where that
+direction weights the layers alike, which can miss -40 dB at 4,096 LSB rms.
+The rounding of the factor sets a floor that larger symbols do not lower,
+highest on two nearly parallel columns of one norm near a condition number
+of 30, where the error lies 48 dB below the output at 4,096 LSB rms and
+49 dB at 16,384. Over the measured jobs the error lies 49 dB or more below
+the output at 16,384 LSB rms (see `Measured results`_).
 
 Context store
 -------------
@@ -482,8 +485,8 @@ no backpressure.
      - -35.2 dB
 
 ``make precoder-evm`` (``precoder_sweep.py``, outside CI) runs
-``tb_downlink`` on jobs of three channels of 8 vectors, without saturated
-samples:
+``tb_downlink`` on jobs of three channels of 8 vectors, with symbols drawn
+independently for every layer and vector and without saturated samples:
 
 * random jobs: condition numbers from 1 to 30 (singular values falling
   geometrically), alpha 0 or a ``rho`` field up to 2^20, a random QAM order

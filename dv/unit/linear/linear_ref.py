@@ -383,11 +383,12 @@ def orthogonal_channel(layers, antennas):
 
 
 def orthogonal_job(seed, layers, antennas, component):
-    """Worst kind of job for the precoder's rounding: the orthogonal channel
-    above with QPSK of the given component amplitude on every layer. Each
-    layer then has the smallest w the format gives for its symbols, and the
-    errors of its three roundings (the symbol scaling and the two solves)
-    repeat on every vector instead of averaging out."""
+    """The sweep's worst kind of job for the precoder's rounding: the
+    orthogonal channel above with QPSK of the given component amplitude,
+    drawn independently on every layer. Each layer then has the smallest w
+    the format gives for its symbols, and the errors of its three roundings
+    (the symbol scaling and the two solves) repeat on every vector instead
+    of averaging out."""
     rng = np.random.default_rng(seed)
     hfull, entry, _ = orthogonal_channel(layers, antennas)
     chans = []

@@ -117,7 +117,7 @@ step.
 | regularized uplink metric against floating point, rho = N0, mixed QPSK and 256-QAM | below 1 LLR LSB | 0.276 LSB (seed 1); 0.390 LSB over rho from 0.01 to 100 N0, two noise levels and three modulation mixes | `make model-selftest` |
 | Gram and Cholesky, 8 layers 32 antennas (4 layers) | at most 384 (192) cycles a channel | 324 (177) | `make test` (`unit_gram_chol_tolerance`) |
 | precoder EVM against a floating-point regularized zero-forcing precoder, condition number up to 30, symbols of 16,384 LSB rms | at most -40 dB | -57.1 dB worst of the seven unit cases, on two nearly parallel columns of one norm at condition number 29.5 (`dl_corr_pair`) | `make test` (`unit_linear`) |
-| same, condition numbers 1 to 30, 1 to 8 layers, 8 to 32 antennas, s_max 1,000 to 20,000, alpha 0 or a `rho` field up to 2^20, random QAM orders, QPSK on orthogonal channels of one column norm, and two nearly parallel columns of one norm at condition numbers 28 to 30; symbols of 4,096 LSB rms or more, the smallest for which the figure is given | at most -40 dB | -40.7 dB worst of 9,467 jobs from 4,096 to 24,576 LSB rms (QPSK, 1 layer, 8 antennas, 4,171 LSB rms); two nearly parallel columns: -48.0 dB worst at 4,096 and -49.0 dB at 16,384; -49.0 dB worst of all kinds at 16,384. Below 4,096, which is not checked, 1,310 of 9,464 jobs miss, the largest at 3,808 LSB rms | `make precoder-evm` |
+| same, condition numbers 1 to 30, 1 to 8 layers, 8 to 32 antennas, s_max 1,000 to 20,000, alpha 0 or a `rho` field up to 2^20, random QAM orders, QPSK on orthogonal channels of one column norm, and two nearly parallel columns of one norm at condition numbers 28 to 30; symbols drawn independently for every layer and vector, of 4,096 LSB rms or more, the smallest for which the figure is given | at most -40 dB | -40.7 dB worst of 9,467 jobs from 4,096 to 24,576 LSB rms (QPSK, 1 layer, 8 antennas, 4,171 LSB rms); two nearly parallel columns: -48.0 dB worst at 4,096 and -49.0 dB at 16,384; -49.0 dB worst of all kinds at 16,384. Below 4,096, which is not checked, 1,310 of 9,464 jobs miss, the largest at 3,808 LSB rms | `make precoder-evm` |
 | Gram and Cholesky results against the reference model, 282 compared cases (200 random channels and directed cases of pivots, ordering, stops, resets, job constants and weights) | bit-exact | bit-exact, 0 of 282 differ | `make test` (`unit_gram_chol_exact`) |
 | engine against fixed-point exhaustive ML and clipped max-log with no cap | equal | equal | `make test` (`unit_tse_big`) |
 | a priori, uplink 8 layers 64-QAM, 32 antennas, budget 48, channel every 96 vectors, 16,384 vectors, a priori stream always valid, a priori information 0.5 | at most 4.4 cycles a vector | extrinsic 4.129, 100.0 % of vectors at their cap, longest slot hold 326 cycles (bound 450.56); posterior 4.132, 97.7 % at their cap, hold 400; bit-exact | `make test` (`top_prior_rate_ul_8x64_*`, `top_prior_slot_hold_ul_8x64_*`) |
@@ -297,17 +297,18 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   (`doc/detection.rst`, A priori LLRs). The model showed this on one LLR in
   10,534 of a probe built to reach it (clip 38); no accuracy point reaches
   it.
-- The requirements set the precoder's -40 dB EVM with no symbol amplitude;
-  it holds only from 4,096 LSB rms (`make precoder-evm`). Below that QPSK on
+- The requirements set the precoder's -40 dB EVM with no condition on the
+  symbols; it holds from 4,096 LSB rms for symbols drawn independently for
+  every layer and vector (`make precoder-evm`). Below that QPSK on
   well-conditioned channels misses up to 3,808 LSB rms (-34.8 dB at 2,089),
   and random 8-layer jobs at 640 LSB rms reach -34.7 dB. The worst case the
   sweep finds at 4,096 LSB rms and above is its orthogonal channel; no proof
-  bounds the error of other channels. Symbols that repeat one value on every
-  layer are worse, because on a channel whose strongest direction weights
-  every layer alike they make w small: in a probe of the model (not run on
-  the RTL) 70 of 300 such QPSK jobs at 4,096 LSB rms missed -40 dB, the
-  worst at -30.3 dB. The specification's figure does not yet say which
-  symbols it holds for.
+  bounds the error of other channels. Symbols along the strongest direction
+  of a poorly conditioned channel, such as one symbol repeated on every
+  layer where that direction weights the layers alike, make w small and can
+  miss -40 dB at 4,096 LSB rms. No make target measures such symbols, and
+  the specification gives no amplitude from which the figure holds for any
+  symbols.
 - CI checks the accuracy figures on the first 375 to 8,000 vectors of each
   accuracy case, with a one-sided 95 percent binomial bound whose trials
   are vectors. The eight vectors of a channel share its matrix, so they are
