@@ -184,8 +184,14 @@ module kur_tse_step
     end
   end
 
+  // The hand-off register follows the start vector while the engine
+  // announces ready, and holds from the cycle after the grant until the
+  // path has taken the start: a grant comes only while ready, and ready
+  // stays low while the start waits and in the cycle that takes it. Its
+  // enable so leaves a register of the engine, and the grant drives only
+  // the waiting flag and the ready register.
   always_ff @(posedge clk_i) begin
-    if (start_valid_i) begin
+    if (start_ready_q) begin
       start_q <= start_i;
     end
   end
@@ -329,6 +335,18 @@ module kur_tse_step
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_ready_o |-> !start_pending_q)
   else $error("kur_tse: ready announced over a waiting start");
+
+  // The path takes the vector of the grant
+  start_t granted_q;
+
+  always_ff @(posedge clk_i) begin
+    if (start_valid_i) begin
+      granted_q <= start_i;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s0_start |-> (start_q == granted_q))
+  else $error("kur_tse: start taken with another vector than the granted one");
 
   // Every staged start is taken exactly once: never before it is staged,
   // and before the next one is staged
