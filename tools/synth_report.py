@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Summary of a whole-block synthesis run."""
+"""Summary of a whole-block synthesis."""
 
 import argparse
 import pathlib
@@ -26,6 +26,10 @@ ESTIMATE_PATH = re.compile(
 CONSTANT = re.compile(r"^constant [01]\b")
 REGISTER = re.compile(r"^(ASYNC_)?DFF|^DHL|^DLL")
 MACRO = "fakeregfile_128x64"
+TIME = re.compile(r"^([\d.]+) s, (\d+) kB$")
+PARTS_APART = "FLOW-066"
+CONSTRAINT_FAILED = "SDC-002"
+INSTANCE = re.compile(r"^\s+\\?([A-Za-z_][\w$]*)\s+\\?(\S+?)\s*\($")
 
 
 class ReportError(Exception):
@@ -156,12 +160,7 @@ def constant_bits(text):
     return by_unit
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("folder", type=pathlib.Path)
-    parser.add_argument("top")
-    args = parser.parse_args()
-
+def report_kept(args):
     try:
         result = parse_result(read(args.folder, "synth.log"))
         modules = parse_cells(read(args.folder, "cells.txt"), args.top)
@@ -235,6 +234,203 @@ def main():
         return 1
     print("synth: PASS, the clock is met by the layout estimate")
     return 0
+
+
+def read_time(folder):
+    match = TIME.match(read(folder, "time.txt").strip())
+    if not match:
+        raise ReportError(f"{folder / 'time.txt'}: cannot read the run time")
+    return float(match.group(1)), int(match.group(2)) / 2**20
+
+
+def own_section(text, top):
+    """Cells and child modules of the top level alone."""
+    own = {"cells": None, "children": {}}
+    current = None
+    in_children = False
+    for line in text.splitlines():
+        header = SECTION.match(line)
+        if header:
+            current = header.group(1)
+            in_children = False
+            continue
+        if current != top:
+            continue
+        if SUBMODULES.match(line):
+            in_children = True
+            continue
+        total = TOTAL.match(line)
+        if total:
+            own["cells"] = int(total.group(1))
+            continue
+        child = SUBMODULE.match(line)
+        if child and in_children:
+            own["children"][child.group(2)] = int(child.group(1))
+    if own["cells"] is None:
+        raise ReportError(f"cells: no cell total for {top}")
+    return own
+
+
+def unit_instances(text, top, units):
+    """Instance names of each unit in the top level's netlist."""
+    names = {unit: [] for unit in units}
+    inside = False
+    for line in text.splitlines():
+        if line.startswith("module "):
+            inside = line.startswith(f"module {top}(") or line.startswith(f"module {top} ")
+            continue
+        match = INSTANCE.match(line) if inside else None
+        if match and match.group(1) in names:
+            names[match.group(1)].append(match.group(2))
+    return names
+
+
+def failed_constraints(*logs):
+    return [line for log in logs for line in log.splitlines() if CONSTRAINT_FAILED in line]
+
+
+def read_unit(folder, unit):
+    log = read(folder, "synth.log")
+    result = parse_result(log)
+    modules = parse_cells(read(folder, "cells.txt"), unit)
+    cells, registers, macros = totals(modules, unit)
+    if cells != result["cells"]:
+        raise ReportError(f"{folder / 'cells.txt'} sums to {cells:,} cells, the result line "
+                          f"gives {result['cells']:,}")
+    worst = WORST.search(read(folder, "wns.txt").strip())
+    if not worst:
+        raise ReportError(f"{folder / 'wns.txt'}: cannot read the netlist timing")
+    constants = constant_bits(read(folder, "registers.txt"))
+    seconds, memory = read_time(folder)
+    result.update({
+        "macros": macros,
+        "misses": estimate_misses(read(folder, "estimate.txt")),
+        "alone": float(worst.group(1)),
+        "constants": sum(len(bits) for bits in constants.values()),
+        "apart": [line for line in log.splitlines() if PARTS_APART in line],
+        "seconds": seconds,
+        "memory": memory,
+        "log": log,
+    })
+    return result
+
+
+def report_units(args):
+    folder = args.folder
+    failures = []
+    try:
+        units = {unit: read_unit(folder / "unit" / unit, unit) for unit in args.units}
+        top_log = read(folder / "top", "synth.log")
+        top = parse_result(top_log)
+        own = own_section(read(folder / "top", "cells.txt"), args.top)
+        top_misses = estimate_misses(read(folder / "top", "estimate.txt"))
+        top_constants = constant_bits(read(folder / "top", "registers.txt"))
+        top_seconds, top_memory = read_time(folder / "top")
+        instances = unit_instances(read(folder / "top", f"{args.top}.v"), args.top, args.units)
+        joined = folder / f"{args.top}.v"
+        if not joined.is_file() or joined.stat().st_size == 0:
+            raise ReportError(f"{joined} is missing or empty")
+    except (ReportError, ValueError) as error:
+        print(f"synth: FAIL, {error}")
+        return 1
+
+    # Copies of each unit
+    for unit in args.units:
+        if own["children"].get(unit) != len(instances[unit]) or not instances[unit]:
+            print(f"synth: FAIL, the top level holds {own['children'].get(unit, 0)} {unit} "
+                  f"by its cell report and {len(instances[unit])} by its netlist")
+            return 1
+    if set(own["children"]) != set(args.units):
+        print("synth: FAIL, the top level holds other modules: "
+              + ", ".join(sorted(set(own["children"]) - set(args.units))))
+        return 1
+    if own["cells"] + sum(own["children"].values()) != top["cells"]:
+        print(f"synth: FAIL, the top level's cell report gives {own['cells']:,} cells and "
+              f"{sum(own['children'].values())} units, its result line {top['cells']:,} cells")
+        return 1
+    copies = own["children"]
+
+    # Whole block
+    cells = own["cells"] + sum(copies[unit] * units[unit]["cells"] for unit in units)
+    registers = top["registers"] + sum(copies[unit] * units[unit]["registers"] for unit in units)
+    area = top["area"] + sum(copies[unit] * units[unit]["area"] for unit in units)
+    macros = sum(copies[unit] * units[unit]["macros"] for unit in units)
+    print(f"synth: {args.top}, {cells:,} cells, {registers:,} registers, {macros} macros, "
+          f"area {area:,.0f} um2, clock {top['period']} ps, every copy of a unit counted")
+
+    # Each unit by the layout estimate against its own constraints
+    print("synth: each unit alone against its own constraints; slack by the layout estimate, "
+          "and by netlist timing of the unit alone")
+    print(f"  {'unit':<20} {'copies':>6} {'cells':>9} {'registers':>9} {'estimate':>9} "
+          f"{'netlist':>8} {'run':>6} {'memory':>7}  latest path by the estimate")
+    print(f"  {'':<20} {'':>6} {'(a copy)':>9} {'(a copy)':>9} {'(ps)':>9} "
+          f"{'(ps)':>8} {'(s)':>6} {'(GiB)':>7}")
+    rows = [(f"{args.top} (own)", 1, own["cells"], top["registers"], top["slack"], None,
+             top_seconds, top_memory, top)]
+    rows += [(unit, copies[unit], units[unit]["cells"], units[unit]["registers"],
+              units[unit]["slack"], units[unit]["alone"], units[unit]["seconds"],
+              units[unit]["memory"], units[unit]) for unit in sorted(units)]
+    for name, count, unit_cells, unit_registers, slack, alone, seconds, memory, result in rows:
+        netlist = f"{alone:+8.0f}" if alone is not None else f"{'-':>8}"
+        print(f"  {name:<20} {count:>6} {unit_cells:>9,} {unit_registers:>9,} {slack:>+9.0f} "
+              f"{netlist} {seconds:>6.0f} {memory:>7.1f}  {result['from']} -> {result['to']}")
+    worst_name, worst_slack = min(((name, slack) for name, _, _, _, slack, *_ in rows),
+                                  key=lambda item: item[1])
+    print(f"synth: worst slack by the estimate {worst_slack:+.0f} ps, {worst_name}")
+    for name, *_, slack, _, _, _, result in rows:
+        if slack < 0:
+            failures.append(f"{name} misses its constraints by {-slack:.1f} ps by the estimate")
+        if not result["borders_known"]:
+            failures.append(f"the estimate of {name} left paths across module borders untimed")
+    for unit in sorted(units):
+        for line in units[unit]["apart"]:
+            print(f"  {unit}: {line.strip()}")
+
+    # Misses listed by the estimate reports
+    misses = [(unit, paths) for unit in sorted(units) for paths in units[unit]["misses"].values()]
+    if misses:
+        print("synth: paths that miss by the layout estimate (unit/<unit>/estimate.txt), "
+              "worst of each unit")
+        for unit, paths in sorted(misses, key=lambda item: min(item[1])):
+            slack, start, end, arrival, needed = min(paths)
+            print(f"  {unit:<18} {len(paths):>3} listed  {slack:>+8.1f} ps  {start} -> {end}")
+    top_wires = [path for paths in top_misses.values() for path in paths]
+    if top_wires:
+        slack, start, end, _, _ = min(top_wires)
+        print(f"synth: the top level's estimate lists {len(top_wires)} wires between units at "
+              f"down to {slack:+.1f} ps ({start} -> {end}), against times that it sets at the "
+              "units' black boxes")
+
+    # Register bits removed as constants, each copy of a unit counted
+    total_bits = sum(len(bits) for bits in top_constants.values())
+    total_bits += sum(copies[unit] * units[unit]["constants"] for unit in units)
+    print(f"synth: {total_bits} register bits came out constant (registers.txt of each run)")
+    if top_constants:
+        print(f"  {args.top + ' (own)':<20} {sum(len(bits) for bits in top_constants.values()):>6}")
+    for unit in sorted(units):
+        if units[unit]["constants"]:
+            print(f"  {unit:<20} {copies[unit]:>3} x {units[unit]['constants']:>4}")
+
+    failed = failed_constraints(top_log, *(units[unit]["log"] for unit in units))
+    if failed:
+        failures.append(f"{len(failed)} constraint commands failed ({failed[0].strip()})")
+
+    for failure in failures:
+        print(f"synth: FAIL, {failure}")
+    if failures:
+        return 1
+    print("synth: PASS, every unit meets its own constraints by the layout estimate")
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("folder", type=pathlib.Path)
+    parser.add_argument("top")
+    parser.add_argument("--units", nargs="+",
+                        help="units synthesized alone (unit/<unit>), with the top level in top/")
+    args = parser.parse_args()
+    return report_units(args) if args.units else report_kept(args)
 
 
 if __name__ == "__main__":

@@ -3,9 +3,11 @@
 # gatesyn tools/synth_unit.tcl TOP FILE_LIST SDC OUT_DIR THREADS LIB...
 # OUT_DIR gets TOP.v, the reports, the register record (registers.txt), and
 # in/ref.v with in/st for eqcheck.
-# SYNTH_KEEP names modules built once with their ports (the engine, for the
-# whole block); SYNTH_KEEP_IN_PLACE names modules kept with their ports and
-# built where they stand (the engine's parts, for a unit run);
+# SYNTH_KEEP names modules built once with their ports (the units, for the
+# reduced block and for the stand-ins of the top level alone);
+# SYNTH_KEEP_IN_PLACE names modules kept with their ports and built where they
+# stand (the engine's parts, for a unit run); SYNTH_BLACKBOXES names modules
+# left as black boxes (the units' boxes, for the top level alone);
 # SYNTH_NO_REFERENCE=1 skips the reference and the stages.
 
 lassign $argv top file_list sdc out_dir threads
@@ -43,6 +45,12 @@ if {[info exists ::env(SYNTH_KEEP_IN_PLACE)] && $::env(SYNTH_KEEP_IN_PLACE) ne "
   set_keep_hierarchy -in_place {*}$::env(SYNTH_KEEP_IN_PLACE)
 }
 
+# Black boxes of the top level alone
+if {[info exists ::env(SYNTH_BLACKBOXES)]} {
+  foreach module $::env(SYNTH_BLACKBOXES) {
+    read_rtl -blackbox $module
+  }
+}
 read_rtl -top $top -define KUR_RAM_MACROS -define SYNTHESIS [list_sources $file_list]
 link_design $top
 # Unit constraints may source the shared budgets in KUR_SYN_DIR

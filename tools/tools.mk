@@ -21,8 +21,8 @@ define elab_check
 		-D KUR_RAM_MACROS -f $(2)
 endef
 
-# Whole-block synthesis at the slow corner, with the named modules built once
-# with their ports
+# Whole-block synthesis in one run at the slow corner, with the named modules
+# built once with their ports (synth-reduced)
 # $(1) top, $(2) file list, $(3) output folder, $(4) kept modules, $(5) extra sources
 define synth_run
 	rm -rf $(3)
@@ -34,6 +34,49 @@ define synth_run
 		> $(3)/synth.log 2>&1 || { tail -n 30 $(3)/synth.log; exit 1; }
 	$(call sdc_check,$(3)/synth.log)
 	$(PYTHON) tools/synth_report.py $(3) $(1)
+endef
+
+# One unit of the whole block alone against its own constraints, as
+# synth-<unit> builds it, but without the reference for the equivalence check
+# $(1) unit, $(2) output folder
+define synth_block_unit
+	rm -rf $(2)
+	mkdir -p $(2)
+	@echo "synth: $(1) alone into $(2)"
+	SYNTH_KEEP= SYNTH_KEEP_IN_PLACE="$(call unit_parts,$(1))" SYNTH_NO_REFERENCE=1 \
+	/usr/bin/time -f "%e s, %M kB" -o $(2)/time.txt \
+	gatesyn tools/synth_unit.tcl $(1) $(TOP_LIST) $(call unit_sdc,$(1)) $(2) \
+		$(SYNTH_THREADS) $(SLOW_LIBS) > $(2)/synth.log 2>&1 || \
+		{ tail -n 20 $(2)/synth.log; exit 1; }
+	$(call sdc_check,$(2)/synth.log)
+	@grep -h "FLOW-040" $(2)/synth.log
+endef
+
+# Top level of the whole block alone, each unit a black box of the unit's
+# ports at its default parameters (tools/synth_boxes.py)
+# $(1) top, $(2) file list, $(3) output folder, $(4) units
+define synth_block_top
+	rm -rf $(3)
+	mkdir -p $(3)
+	@echo "synth: $(1) with the units as black boxes into $(3)"
+	gatesyn ports $(addprefix --top ,$(4)) -D KUR_RAM_MACROS -D SYNTHESIS -f $(2) \
+		-o $(3)/unit_ports.json > $(3)/ports.log 2>&1 || { tail -n 20 $(3)/ports.log; exit 1; }
+	$(PYTHON) tools/synth_boxes.py --ports $(3)/unit_ports.json --list $(2) --out $(3) $(4)
+	SYNTH_KEEP="$(4)" SYNTH_BLACKBOXES="$(addsuffix _box,$(4))" SYNTH_NO_REFERENCE=1 \
+	/usr/bin/time -f "%e s, %M kB" -o $(3)/time.txt \
+	gatesyn tools/synth_unit.tcl $(1) $(3)/sources.f syn/kur_top.sdc $(3) \
+		$(SYNTH_THREADS) $(SLOW_LIBS) > $(3)/synth.log 2>&1 || \
+		{ tail -n 20 $(3)/synth.log; exit 1; }
+	$(call sdc_check,$(3)/synth.log)
+	@grep -h "FLOW-040" $(3)/synth.log
+endef
+
+# Join the top level and the unit netlists into one and summarize
+# $(1) top, $(2) folder with top/ and unit/<unit>/, $(3) units
+define synth_block_join
+	$(PYTHON) tools/synth_join.py --top-netlist $(2)/top/$(1).v --unit-dir $(2)/unit \
+		--lib $(SLOW_LIBS) --out $(2)/$(1).v $(3)
+	$(PYTHON) tools/synth_report.py $(2) $(1) --units $(3)
 endef
 
 # Fail a synthesis whose constraints did not read whole: gatesyn reports a
