@@ -3,7 +3,7 @@
 SHELL := /bin/bash
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
-SYNTH_THREADS ?= $(JOBS)
+SYNTH_THREADS ?= $(shell echo $$(( $(JOBS) < 4 ? $(JOBS) : 4 )))
 BUILD := build
 
 # Cache the simulators' C++ objects, so that a rebuild of a copy that differs
@@ -130,11 +130,30 @@ model-selftest:
 precoder-evm:
 	$(PYTHON) dv/unit/linear/precoder_sweep.py --out $(BUILD)/precoder_evm --jobs $(JOBS)
 
-# Whole block at the slow corner, every unit built once with its ports
+# Whole block at the slow corner, unit by unit: each unit alone against its
+# own constraints, as its layout takes it, and the top level with the units as
+# black boxes, then the netlists joined into one. make -j N runs N of the
+# syntheses at once, each with SYNTH_THREADS threads.
 SYNTH_KEEP := kur_regs kur_job kur_dma kur_stream kur_context kur_gram_chol \
 	kur_mac_array kur_trisolve kur_dispatch kur_tse kur_soft_output kur_prior
-synth:
-	$(call synth_run,$(TOP),$(TOP_LIST),$(BUILD)/synth,$(SYNTH_KEEP),)
+SYNTH_DIR := $(BUILD)/synth
+SYNTH_PARTS := $(addprefix synth-block-,$(SYNTH_KEEP) top)
+.PHONY: synth-start $(SYNTH_PARTS)
+
+synth: $(SYNTH_PARTS)
+	$(call synth_block_join,$(TOP),$(SYNTH_DIR),$(SYNTH_KEEP))
+
+# Remove the joined netlist and the whole-block results before any part runs
+synth-start:
+	mkdir -p $(SYNTH_DIR)
+	find $(SYNTH_DIR) -maxdepth 1 -type f -delete
+	rm -rf $(SYNTH_DIR)/in
+
+$(addprefix synth-block-,$(SYNTH_KEEP)): synth-block-%: synth-start
+	$(call synth_block_unit,$*,$(SYNTH_DIR)/unit/$*)
+
+synth-block-top: synth-start
+	$(call synth_block_top,$(TOP),$(TOP_LIST),$(SYNTH_DIR)/top,$(SYNTH_KEEP))
 
 # Gate-level runs of the whole block (not in CI). GATE_SIZE=reduced takes the
 # netlist with fewer engines from synth-reduced.
