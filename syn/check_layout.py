@@ -25,7 +25,11 @@ PATTERNS = {
         r"^signoff: clock tree (-?[\d.]+) to (-?[\d.]+) ps, figure (\d+) ps$"
     ),
     "parasitics": re.compile(
-        r"^signoff: corner (\w+) parasitics missing on (\d+) drivers, (\d+) of them with loads$"
+        r"^signoff: corner (\w+) parasitics missing on (\d+) drivers and partly on (\d+), "
+        r"(\d+) of them with loads$"
+    ),
+    "names": re.compile(
+        r"^signoff: part paths escaped in (\d+) instances and (\d+) nets, (\d+) refused$"
     ),
     "verdict": re.compile(r"^signoff: (pass|FAIL) \((\d+) failed checks\)$"),
 }
@@ -145,9 +149,12 @@ def check_unit(unit, build):
             failures.append(f"{corner} no reset pin driven by logic")
         if int(untimed):
             failures.append(f"{corner} {untimed} reset pins without recovery or removal check")
-        _, _, bare = found["parasitics"]
+        _, _, _, bare = found["parasitics"]
         if int(bare):
             failures.append(f"{corner} {bare} drivers with loads have no parasitics")
+        refused = found["names"][2]
+        if int(refused):
+            failures.append(f"{corner} {refused} part paths not escaped")
         early, _, figure = found["tree"]
         if float(early) < float(figure):
             failures.append(

@@ -22,37 +22,126 @@ foreach lef $::env(ADDITIONAL_LEFS) {
   read_lef $lef
 }
 read_def $results/6_final.def
+set failures 0
+set block [ord::get_db_block]
+
+# Escape the part paths of a layout with parts (u_update/net24222 becomes
+# u_update\/net24222). The DEF holds them as flat names, which the SPEF reader
+# splits at the divider and then finds no part to look in, so their nets were
+# timed with pin loads alone. Escaped, each reads as one flat name, and the
+# reader matches the routed SPEF's names to them by its escaped form.
+set escaped_insts 0
+set escaped_nets 0
+set refused {}
+foreach kind {insts nets} objects [list [$block getInsts] [$block getNets]] {
+  foreach object $objects {
+    set name [$object getName]
+    if {![regexp {(^|[^\\])(\\\\)*/} $name]} {
+      continue
+    }
+    set flat [string map {/ \\/} $name]
+    if {[string first "\\/" $name] >= 0 || ![$object rename $flat]} {
+      lappend refused $name
+      continue
+    }
+    incr escaped_$kind
+  }
+}
+puts "signoff: part paths escaped in $escaped_insts instances and $escaped_nets nets,\
+  [llength $refused] refused"
+foreach name [lrange $refused 0 19] {
+  puts "  refused: $name"
+}
+if {[llength $refused] > 0} {
+  incr failures
+}
+
 read_sdc $results/6_final.sdc
 set_propagated_clock [all_clocks]
 read_spef $results/6_final.spef
 
-set failures 0
-
-# Count drivers with loads that the parasitics leave without wires. A net
-# whose names the reader does not match is timed with its pin loads alone,
-# so such a driver fails; an unused output of a cell drives no wire.
+# Count the drivers that the parasitics leave without wires or with some
+# loads unwired. A partly wired driver always has loads. An unwired one
+# fails when its net reaches a cell input or an output port. An output left
+# unconnected, or alone on its net, drives no wire. A listed name that
+# cannot be found fails.
 with_output_to_variable annotation {
   report_parasitic_annotation -report_unannotated
 }
-set listed 0
-set bare 0
+set unwired {}
+set partial {}
+set stated {}
+set section ""
 foreach line [split $annotation "\n"] {
-  if {![regexp {^\s+(\S+)$} $line -> name]} {
+  if {[regexp {^Found (\d+) (unannotated|partially unannotated) drivers\.$} $line -> count kind]} {
+    set section $kind
+    dict set stated $kind $count
+  } elseif {[regexp {^ (\S+)$} $line -> name]} {
+    if {$section eq "unannotated"} {
+      lappend unwired $name
+    } else {
+      lappend partial $name
+    }
+  } elseif {[regexp {^  \S+$} $line] && $section eq "partially unannotated"} {
     continue
-  }
-  incr listed
-  set net [get_nets -quiet -of_objects [get_pins -quiet $name]]
-  if {$net eq ""} {
-    incr bare
-  } elseif {[llength [get_pins -quiet -of_objects $net -filter "direction==input"]] > 0} {
-    incr bare
+  } elseif {[string trim $line] ne ""} {
+    puts "  unparsed annotation line '$line'"
+    incr failures
   }
 }
-puts "signoff: corner $corner parasitics missing on $listed drivers, $bare of them with loads"
-if {$bare > 0} {
+if {[dict size $stated] != 2 ||
+    [dict get $stated unannotated] != [llength $unwired] ||
+    [dict get $stated "partially unannotated"] != [llength $partial]} {
+  puts "  annotation report lists $stated, read [llength $unwired] and [llength $partial]"
   incr failures
 }
-set block [ord::get_db_block]
+set loaded {}
+foreach name $partial {
+  lappend loaded "$name (partly wired)"
+}
+set unconnected 0
+set alone 0
+foreach name $unwired {
+  set pin [get_pins -quiet $name]
+  set port [$block findBTerm $name]
+  if {$pin ne ""} {
+    set net [[sta::sta_to_db_pin $pin] getNet]
+  } elseif {$port ne "NULL"} {
+    set net [$port getNet]
+  } else {
+    lappend loaded "$name (not found)"
+    continue
+  }
+  if {$net eq "NULL"} {
+    incr unconnected
+    continue
+  }
+  set loads 0
+  foreach iterm [$net getITerms] {
+    if {[$iterm getIoType] ne "OUTPUT"} {
+      incr loads
+    }
+  }
+  foreach bterm [$net getBTerms] {
+    if {[$bterm getIoType] ne "INPUT"} {
+      incr loads
+    }
+  }
+  if {$loads > 0} {
+    lappend loaded "$name (net [$net getName], $loads loads)"
+  } else {
+    incr alone
+  }
+}
+puts "signoff: corner $corner parasitics missing on [llength $unwired] drivers and partly on\
+  [llength $partial], [llength $loaded] of them with loads"
+puts "  without loads: $unconnected outputs on no net, $alone alone on their net"
+foreach name [lrange $loaded 0 19] {
+  puts "  driver with loads and no wire: $name"
+}
+if {[llength $loaded] > 0} {
+  incr failures
+}
 set dbu [$block getDefUnits]
 set unit [$block getName]
 
@@ -156,6 +245,10 @@ if {$setup < 0 || $hold < 0} {
 }
 report_checks -path_delay max -format end -group_path_count 5
 report_checks -path_delay min -format end -group_path_count 5
+
+# Name the start of each of those paths
+report_checks -path_delay max -format short -group_path_count 5
+report_checks -path_delay min -format short -group_path_count 5
 
 # Count the reset pins driven by logic, and those of them with no recovery
 # or removal check. A pin of a tie cell holds no release.
