@@ -29,9 +29,11 @@ CELL_MODELS := $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) \
 unit_sdc = $(firstword $(wildcard syn/$(1)/$(1).sdc) syn/kur_top.sdc)
 export KUR_SYN_DIR := $(PD_ROOT)/syn
 
-# Modules that a unit keeps as parts, from its layout settings, and those of
-# them that stay inside the top part of its equivalence check
+# Modules that a unit keeps as parts, from its layout settings, those of
+# them that stay inside the top part of its equivalence check, and the cells
+# that the unit's synthesis may not use besides the block's
 unit_parts = $(strip $(shell sed -n 's/^export SYNTH_KEEP_MODULES *+*= *//p' syn/$(1)/config.mk 2>/dev/null))
+unit_dont_use = $(strip $(shell sed -n 's/^SYNTH_DONT_USE *= *//p' syn/$(1)/config.mk 2>/dev/null))
 unit_inline = $(strip $(shell sed -n 's/^EQUIVALENCE_IN_TOP *= *//p' syn/$(1)/config.mk 2>/dev/null))
 
 unit_dir = $(PD_BUILD)/unit/$(1)
@@ -68,6 +70,7 @@ $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 	rm -rf $(call unit_dir,$*)
 	mkdir -p $(call unit_dir,$*)
 	SYNTH_KEEP= SYNTH_KEEP_IN_PLACE="$(call unit_parts,$*)" \
+	SYNTH_DONT_USE="$(call unit_dont_use,$*)" \
 	gatesyn tools/synth_unit.tcl $* $(TOP_LIST) $(call unit_sdc,$*) \
 		$(call unit_dir,$*) $(PD_THREADS) $(SLOW_LIBS) \
 		> $(call unit_dir,$*)/synth.log 2>&1 || \

@@ -8,6 +8,7 @@
 # SYNTH_KEEP_IN_PLACE names modules kept with their ports and built where they
 # stand (the engine's parts, for a unit run); SYNTH_BLACKBOXES names modules
 # left as black boxes (the units' boxes, for the top level alone);
+# SYNTH_DONT_USE names further cells the unit may not use;
 # SYNTH_NO_REFERENCE=1 skips the reference and the stages.
 
 lassign $argv top file_list sdc out_dir threads
@@ -36,6 +37,9 @@ foreach lib $libs {
   read_liberty $lib
 }
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+if {[info exists ::env(SYNTH_DONT_USE)] && $::env(SYNTH_DONT_USE) ne ""} {
+  set_dont_use $::env(SYNTH_DONT_USE)
+}
 set_design_rules -same_polarity
 set_reset_inputs rst_ni
 if {[info exists ::env(SYNTH_KEEP)] && $::env(SYNTH_KEEP) ne ""} {

@@ -44,6 +44,7 @@ define synth_block_unit
 	mkdir -p $(2)
 	@echo "synth: $(1) alone into $(2)"
 	SYNTH_KEEP= SYNTH_KEEP_IN_PLACE="$(call unit_parts,$(1))" SYNTH_NO_REFERENCE=1 \
+	SYNTH_DONT_USE="$(call unit_dont_use,$(1))" \
 	/usr/bin/time -f "%e s, %M kB" -o $(2)/time.txt \
 	gatesyn tools/synth_unit.tcl $(1) $(TOP_LIST) $(call unit_sdc,$(1)) $(2) \
 		$(SYNTH_THREADS) $(SLOW_LIBS) > $(2)/synth.log 2>&1 || \
