@@ -36,10 +36,11 @@ set_thread_count $threads
 foreach lib $libs {
   read_liberty $lib
 }
-set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-if {[info exists ::env(SYNTH_DONT_USE)] && $::env(SYNTH_DONT_USE) ne ""} {
-  set_dont_use $::env(SYNTH_DONT_USE)
+set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+if {[info exists ::env(SYNTH_DONT_USE)]} {
+  lappend dont_use {*}$::env(SYNTH_DONT_USE)
 }
+set_dont_use $dont_use
 set_design_rules -same_polarity
 set_reset_inputs rst_ni
 if {[info exists ::env(SYNTH_KEEP)] && $::env(SYNTH_KEEP) ne ""} {
