@@ -21,6 +21,12 @@ export SYNTH_KEEP_MODULES = kur_tse_ctx kur_tse_step kur_tse_record kur_tse_canc
 export SYNTH_KEEP_MODULES += kur_tse_cost kur_tse_prior kur_tse_slice kur_tse_corner kur_tse_nearest kur_tse_leaf
 export OPENROAD_HIERARCHICAL = 1
 
+# Build the cost sums without the full-adder cell. Its carry output is slow
+# and, timed with the worst slew of any input, the ripple chains through it
+# in the cancellation part's six-operand cost sum missed WC setup at sign-off
+# while the router's own timing saw them met.
+SYNTH_DONT_USE = FAx1_ASAP7_75t_R
+
 # Parts proved inside the top part as well as alone, because they take type
 # parameters and cannot stand as black boxes in the top's reference
 EQUIVALENCE_IN_TOP = kur_tse_step kur_tse_record
