@@ -20,6 +20,7 @@ ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+), from (\S+)$")
 WORST = re.compile(r"^wns (-?[\d.]+)$")
 BORDERS_UNKNOWN = "the slack of paths across borders of modules is not known"
 MODULE = re.compile(r"^Module (\S+): period ")
+PERIOD = re.compile(r"^Module \S+: period ([\d.]+),")
 ESTIMATE_PATH = re.compile(
     r"^Path from (\S+) to (\S+): starts at (-?[\d.]+), arrives at (-?[\d.]+), "
     r"is needed at (-?[\d.]+), slack (-?[\d.]+)$")
@@ -29,6 +30,7 @@ MACRO = "fakeregfile_128x64"
 TIME = re.compile(r"^([\d.]+) s, (\d+) kB$")
 PARTS_APART = "FLOW-066"
 CONSTRAINT_FAILED = "SDC-002"
+ERROR = re.compile(r"^ERROR\b", re.MULTILINE)
 INSTANCE = re.compile(r"^\s+\\?([A-Za-z_][\w$]*)\s+\\?(\S+?)\s*\($")
 
 
@@ -48,14 +50,18 @@ def unit_of(pin):
 
 
 def parse_result(log):
+    if log.count("[FLOW-040]") != 1 or log.count("[FLOW-046]") != 1:
+        raise ReportError(f"the synthesis log has {log.count('[FLOW-040]')} result lines "
+                          f"(FLOW-040) and {log.count('[FLOW-046]')} latest paths (FLOW-046), "
+                          "not one of each")
     match = RESULT.search(log)
     if not match:
-        raise ReportError("no result line (FLOW-040) in the synthesis log")
+        raise ReportError("cannot read the result line (FLOW-040) of the synthesis log")
     cells, registers, area, period, verdict, margin = match.groups()
     slack = float(margin) if verdict == "met with" else -float(margin)
     latest = LATEST.search(log)
     if not latest:
-        raise ReportError("no latest path (FLOW-046) in the synthesis log")
+        raise ReportError("cannot read the latest path (FLOW-046) of the synthesis log")
     return {
         "borders_known": BORDERS_UNKNOWN not in match.string[match.end():].split("\n")[0],
         "cells": int(cells),
@@ -68,8 +74,19 @@ def parse_result(log):
     }
 
 
+def check_log(log, top):
+    """Fail a log that a run left unfinished or with an error."""
+    if f"synth_unit: done {top}\n" not in log:
+        raise ReportError(f"the synthesis log of {top} does not end with its reports written")
+    error = ERROR.search(log)
+    if error:
+        raise ReportError(f"the synthesis log of {top} holds an error: "
+                          f"{log[error.start():].splitlines()[0][:120]}")
+
+
 def parse_cells(text, top):
     modules = {}
+    listed = {}
     current = None
     in_children = False
     for line in text.splitlines():
@@ -79,7 +96,10 @@ def parse_cells(text, top):
             current = None if name == "design hierarchy" else {
                 "cells": None, "registers": 0, "macros": 0, "children": {}}
             if current is not None:
+                if name in modules:
+                    raise ReportError(f"cells: two sections for {name}")
                 modules[name] = current
+                listed[name] = 0
             in_children = False
             continue
         if current is None:
@@ -96,6 +116,8 @@ def parse_cells(text, top):
             current["children"][child.group(2)] = int(child.group(1))
             continue
         cell = CELL_LINE.match(line)
+        if cell and cell.group(2) != "ports":
+            listed[name] += int(cell.group(1))
         if cell and REGISTER.search(cell.group(2)):
             current["registers"] += int(cell.group(1))
         elif cell and cell.group(2) == MACRO:
@@ -105,6 +127,9 @@ def parse_cells(text, top):
     for name, module in modules.items():
         if module["cells"] is None:
             raise ReportError(f"cells: no cell total for {name}")
+        if listed[name] != module["cells"]:
+            raise ReportError(f"cells: the cells listed for {name} sum to {listed[name]:,}, "
+                              f"its total is {module['cells']:,}")
         for child in module["children"]:
             if child not in modules:
                 raise ReportError(f"cells: {name} holds {child}, which has no section")
@@ -122,14 +147,20 @@ def totals(modules, name):
     return cells, registers, macros
 
 
-def estimate_misses(text):
-    """Paths that the estimate report lists with negative slack, by module."""
+def estimate_misses(text, listed=None):
+    """Paths that the estimate report lists with negative slack, by module; every
+    path and the period of each module go into listed, where it is given."""
     misses = {}
     module = None
     for line in text.splitlines():
         header = MODULE.match(line)
         if header:
             module = header.group(1)
+            period = PERIOD.match(line)
+            if listed is not None:
+                if not period:
+                    raise ReportError(f"estimate.txt: cannot read line {line!r}")
+                listed.setdefault("periods", {})[module] = float(period.group(1))
             continue
         if not line.startswith("Path from "):
             continue
@@ -137,6 +168,8 @@ def estimate_misses(text):
         if not path or module is None:
             raise ReportError(f"estimate.txt: cannot read line {line!r}")
         start, end, _, arrival, needed, slack = path.groups()
+        if listed is not None:
+            listed.setdefault("paths", {})[(start, end)] = float(slack)
         if float(slack) < 0:
             misses.setdefault(module, []).append(
                 (float(slack), start, end, float(arrival), float(needed)))
@@ -162,7 +195,9 @@ def constant_bits(text):
 
 def report_kept(args):
     try:
-        result = parse_result(read(args.folder, "synth.log"))
+        log = read(args.folder, "synth.log")
+        check_log(log, args.top)
+        result = parse_result(log)
         modules = parse_cells(read(args.folder, "cells.txt"), args.top)
         worst_text = read(args.folder, "wns.txt")
         endpoints_text = read(args.folder, "paths_end.txt")
@@ -246,6 +281,7 @@ def read_time(folder):
 def own_section(text, top):
     """Cells and child modules of the top level alone."""
     own = {"cells": None, "children": {}}
+    listed = 0
     current = None
     in_children = False
     for line in text.splitlines():
@@ -266,8 +302,15 @@ def own_section(text, top):
         child = SUBMODULE.match(line)
         if child and in_children:
             own["children"][child.group(2)] = int(child.group(1))
+            continue
+        cell = CELL_LINE.match(line)
+        if cell and cell.group(2) != "ports":
+            listed += int(cell.group(1))
     if own["cells"] is None:
         raise ReportError(f"cells: no cell total for {top}")
+    if listed != own["cells"]:
+        raise ReportError(f"cells: the cells listed for {top} sum to {listed:,}, its total is "
+                          f"{own['cells']:,}")
     return own
 
 
@@ -291,6 +334,7 @@ def failed_constraints(*logs):
 
 def read_unit(folder, unit):
     log = read(folder, "synth.log")
+    check_log(log, unit)
     result = parse_result(log)
     modules = parse_cells(read(folder, "cells.txt"), unit)
     cells, registers, macros = totals(modules, unit)
@@ -302,9 +346,22 @@ def read_unit(folder, unit):
         raise ReportError(f"{folder / 'wns.txt'}: cannot read the netlist timing")
     constants = constant_bits(read(folder, "registers.txt"))
     seconds, memory = read_time(folder)
+
+    # Estimate report of this unit, listing the latest path of the log
+    listed = {}
+    misses = estimate_misses(read(folder, "estimate.txt"), listed)
+    periods = listed.get("periods", {})
+    if unit not in periods:
+        raise ReportError(f"{folder / 'estimate.txt'} has no section for {unit}")
+    if any(period != result["period"] for period in periods.values()):
+        raise ReportError(f"{folder / 'estimate.txt'} gives a period other than the "
+                          f"{result['period']} ps of the result line")
+    if (result["from"], result["to"]) not in listed.get("paths", {}):
+        raise ReportError(f"{folder / 'estimate.txt'} does not list the latest path of the log, "
+                          f"from {result['from']} to {result['to']}")
     result.update({
         "macros": macros,
-        "misses": estimate_misses(read(folder, "estimate.txt")),
+        "misses": misses,
         "alone": float(worst.group(1)),
         "constants": sum(len(bits) for bits in constants.values()),
         "apart": [line for line in log.splitlines() if PARTS_APART in line],
@@ -321,6 +378,7 @@ def report_units(args):
     try:
         units = {unit: read_unit(folder / "unit" / unit, unit) for unit in args.units}
         top_log = read(folder / "top", "synth.log")
+        check_log(top_log, args.top)
         top = parse_result(top_log)
         own = own_section(read(folder / "top", "cells.txt"), args.top)
         top_misses = estimate_misses(read(folder / "top", "estimate.txt"))
@@ -385,6 +443,13 @@ def report_units(args):
     for unit in sorted(units):
         for line in units[unit]["apart"]:
             print(f"  {unit}: {line.strip()}")
+        if units[unit]["period"] != top["period"]:
+            failures.append(f"{unit} was timed at a period of {units[unit]['period']} ps, "
+                            f"the top level at {top['period']} ps")
+        listed = [path for paths in units[unit]["misses"].values() for path in paths]
+        if listed:
+            failures.append(f"the estimate report of {unit} lists paths that miss, the worst "
+                            f"by {-min(listed)[0]:.1f} ps ({len(listed)} listed)")
 
     # Misses listed by the estimate reports
     misses = [(unit, paths) for unit in sorted(units) for paths in units[unit]["misses"].values()]
