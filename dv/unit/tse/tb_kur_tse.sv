@@ -45,6 +45,56 @@ module tb_kur_tse;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
+  // Drive random values on the start bus outside the grant cycle, so that a
+  // start taken in any other cycle shows in the records. The noise comes from
+  // its own xorshift generator, because any call of the simulator's random
+  // functions would shift the bench's other draws.
+  logic start_offered;
+  longint unsigned noise_state;
+  int unsigned noise_cycles;
+  int unsigned noise_waits;
+
+  function automatic logic [31:0] noise_word();
+    noise_state ^= noise_state << 13;
+    noise_state ^= noise_state >> 7;
+    noise_state ^= noise_state << 17;
+    return noise_state[63:32];
+  endfunction
+
+  function automatic tse_start_t random_start();
+    logic [$bits(tse_start_t)+31:0] bits;
+    for (int b = 0; b < $bits(tse_start_t); b += 32) bits[b+:32] = noise_word();
+    return tse_start_t'(bits[$bits(tse_start_t)-1:0]);
+  endfunction
+
+  always @(negedge clk) begin
+    if (!start_offered) start = random_start();
+  end
+
+  // Count noise cycles, and grants with other values on the bus in the
+  // cycles before and after
+  tse_start_t start_before;
+  tse_start_t granted;
+  logic granted_before;
+  logic differs_before;
+  int unsigned grants;
+  int unsigned grants_framed;
+
+  always @(posedge clk) begin
+    if (rst_n && !start_valid) noise_cycles <= noise_cycles + 1;
+    if (rst_n && start_pending && !start_ready) noise_waits <= noise_waits + 1;
+    start_before <= start;
+    granted_before <= rst_n && start_valid;
+    if (rst_n && start_valid) begin
+      granted <= start;
+      differs_before <= (start_before !== start);
+      grants <= grants + 1;
+    end
+    if (rst_n && granted_before && differs_before && start !== granted) begin
+      grants_framed <= grants_framed + 1;
+    end
+  end
+
   // Expected records by slot, with the record after every change for a path that may be aborted
   int unsigned exp_nodes[128];
   int unsigned exp_total[128];
@@ -466,6 +516,14 @@ module tb_kur_tse;
     skip_faults = 0;
     check_empty = 1'b0;
     void'($urandom(seed));
+    // Seed the noise away from zero, which xorshift never leaves
+    noise_state = 64'h9E37_79B9_7F4A_7C15 ^ 64'(seed);
+    noise_cycles = 0;
+    noise_waits = 0;
+    granted_before = 1'b0;
+    differs_before = 1'b0;
+    grants = 0;
+    grants_framed = 0;
     passed = 0;
     failed = 0;
     outstanding = 0;
@@ -485,7 +543,8 @@ module tb_kur_tse;
     bcast_valid = 1'b0;
     bcast = '0;
     start_pending = 1'b0;
-    start = '0;
+    start_offered = 1'b0;
+    start = random_start();
     rst_n = 1'b0;
     fd_stim = $fopen({path, "/stim.txt"}, "r");
     fd_exp = $fopen({path, "/expect.txt"}, "r");
@@ -599,12 +658,17 @@ module tb_kur_tse;
           if (abort_left != 0) abort_left--;
           // Random gap before the hand-off
           repeat ($urandom_range(2)) @(negedge clk);
-          start = next;
           start_pending = 1'b1;
           // Drive and sample at the falling edge, away from the engine's clock edge
           while (!start_ready) @(negedge clk);
+          start = next;
+          start_offered = 1'b1;
+
+          // Put noise back on the bus once the grant has passed
           @(negedge clk);
           start_pending = 1'b0;
+          start_offered = 1'b0;
+          start = random_start();
           vectors++;
           if (abort_armed && abort_left == 0) begin
             abort_armed = 1'b0;
@@ -659,6 +723,10 @@ module tb_kur_tse;
     $display("cover: %0d cycles with a record refused by the full FIFO, %0d ends held back",
              refused_cycles, waiting_ends);
     $display("cover: %0d of %0d starts waited in the hand-off register", waiting_starts, vectors);
+    $display("cover: %0d cycles of random start values, %0d of them waiting for ready",
+             noise_cycles, noise_waits);
+    $display("cover: %0d of %0d grants with other values on the bus in the cycles before and after",
+             grants_framed, grants);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
