@@ -12,6 +12,12 @@ export CORE_UTILIZATION = 40
 export SKIP_INCREMENTAL_REPAIR = 1
 export HOLD_SLACK_MARGIN = 10
 
+# Repair setup to 60 ps above the clock after the clock tree, and let no
+# hold buffer take that margin. The result ready's paths into the output
+# register met by the placement's wire estimate and missed by 21 ps once
+# routed, behind hold buffers on the same input.
+export SETUP_SLACK_MARGIN = 60
+
 # Keep the five parts and the modules inside the cancellation and update
 # parts as modules with their ports through synthesis and layout, so that the
 # equivalence check proves them one at a time. The cancellation and update
