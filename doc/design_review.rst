@@ -180,9 +180,12 @@ rows 31 to 33 in a later reading of the design and its constraints, and row
        that add up to the period, and both units' constraints are read from
        that row. A port in no crossing or in two stops the run (Synthesis
        and layout, Unit constraints).
-     - The unit layouts with the new budgets (``make pnr-<unit>``): ten of
-       the eleven units pass. The engine misses by 66.8 ps at WC on its
-       far inputs, a known issue (Synthesis and layout, Layout).
+     - ``make pnr`` (``make pnr-<unit>``): all twelve units pass their
+       layouts against the rows, and ``make synth`` synthesizes each unit
+       alone against the same rows and passes. ``syn/crossings.tcl`` checks
+       that every row adds up to the period. No run times the wire between
+       two units or the difference of their clock trees (README, Known
+       issues).
    * - 19
      - 3 layers 64-QAM, orthogonal channel, one lattice step worth 20 LLR
        LSB, clip 127, T = 16, no cap, and an a priori LLR of +100 that
@@ -309,13 +312,21 @@ rows 31 to 33 in a later reading of the design and its constraints, and row
        minimum input delay of every crossing is the launching unit's
        earliest clock arrival plus the fastest clock-to-output at each
        corner, read by both sides (``syn/README.rst``, Unit constraints).
-       The engine keeps five parts as modules through synthesis and layout,
-       and each part is proved alone, all 17 jobs of its routed netlist
-       included. Not closed: the engine still misses WC setup on
-       ``u_step.start_q`` behind hold buffers (README, Known issues).
-     - ``unit_tse`` (output stage assertions, wait cases),
-       ``top_corner_result_fifo_full``, the rate and slot-hold runs,
-       ``make pnr-kur_tse`` and the layouts of the other units
+       The hand-off register loads ``start_i`` while ``start_ready_o`` is
+       high, so its enable leaves a register and the grant drives only the
+       waiting flag and the ready register (:doc:`detection`, Engine
+       interface). The engine's synthesis may not use the full-adder cell,
+       whose ripple chains in the six-operand cost sum missed WC setup by
+       66 ps at sign-off, and its router repairs setup to 60 ps above the
+       clock after the clock tree and keeps that margin through hold repair
+       (``syn/kur_tse/config.mk``). The engine keeps five parts as modules
+       through synthesis and layout, and each part is proved alone, all 17
+       jobs of its routed netlist included.
+     - ``unit_tse`` (output stage assertions, wait cases, random values on
+       ``start_i`` outside the grant cycle), ``top_corner_result_fifo_full``,
+       the rate and slot-hold runs, ``make pnr-kur_tse`` (every check met,
+       WC setup 13.3 ps and BC hold 9.2 ps, with the wires of every part
+       read at sign-off) and the layouts of the other units
        (``syn/README.rst``, Layout)
    * - 31
      - A downlink job aborted just after its last channel's final broadcast

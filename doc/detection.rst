@@ -515,6 +515,12 @@ another record is waiting, the path is not free and the start waits in the
 register. It then goes to the first path that is free at its step, and
 ``start_ready_o`` stays low until it has been taken.
 
+The hand-off register loads ``start_i`` in every cycle in which
+``start_ready_o`` is high, and holds it from the cycle after the grant until
+a path takes it. The grant ``start_valid_i`` drives only the waiting flag and
+the ready register, and a grant while ``start_ready_o`` is low is a protocol
+error, which an assertion checks.
+
 When the FIFO is full, the record of the ending path stays offered to it,
 unchanged, until it is taken. The path has ended, takes no further step and
 does not start a new vector before the cycle in which the record is taken. While that record waits, every other

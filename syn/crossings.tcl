@@ -527,16 +527,17 @@ crossing solution_ready -wire near -launch 1200 -capture 1650 \
   -from {kur_dispatch zvec_ready_o} \
   -to {kur_trisolve zvec_ready_i}
 
-# Dispatcher and engines, across the floorplan. Each engine takes the
-# vector into a register, behind the enable that the grant drives. Its
-# result beat leaves a register, and its result ready drives only the enables
-# of the output stage. The dispatcher forms eng_res_ready_o from eng_res_i by
-# logic (about 850 ps), which the two result rows leave 900 ps for.
+# Dispatcher and engines, across the floorplan. In each engine the grant
+# drives only the waiting flag and the ready register, and the vector goes
+# into the hand-off register, whose enable is the ready register. The result
+# beat leaves a register, and the result ready drives only the enables of the
+# output stage. The dispatcher forms eng_res_ready_o from eng_res_i by logic
+# (about 850 ps), which the two result rows leave 900 ps for.
 # The engine's tree starts well after the dispatcher's earliest launch, so
-# its hand-off register sits behind some 500 ps of hold buffers at WC. The
-# start rows therefore give the engine more than the register and enable
-# shares, taken from the dispatcher's launch: 100 ps for the grant and 200 ps
-# for the vector.
+# the grant and the vector pass through chains of hold buffers that add to
+# their WC delay. The start rows therefore give the engine more than the
+# register and enable shares, taken from the dispatcher's launch: 100 ps for
+# the grant and 200 ps for the vector.
 crossing engine_start_valid -wire far -launch 2050 -capture 450 \
   -from {kur_dispatch start_valid_o*} \
   -to {kur_tse start_valid_i}

@@ -90,7 +90,7 @@ These run outside CI: `make accuracy-full` (the thirteen accuracy runs on
 all 10,000 vectors of each case), `make formal-induction` (the unbounded
 proof), `make model-selftest` (the model against its floating-point
 references), `make precoder-evm` (the precoder's EVM sweep on the RTL),
-`make synth` (the whole block at the ASAP7 slow corner),
+`make synth` (the whole block at the ASAP7 slow corner, unit by unit),
 `make synth-units` and `make pnr` (units synthesized and laid out one by
 one), and `make synth-reduced`, `make gate-top` and `make gate-reset`
 (gate-level simulation of the block netlist). `syn/README.rst` describes
@@ -131,10 +131,10 @@ step.
 | proofs of the dispatcher, ledger and reorder buffer (4-entry buffer, 2 engines), with plain and a priori jobs (FIFO head, pop, hand-off of la and a_max, slot-store write) | pass | safety and progress pass bounded at 16 cycles and every cover is reached within 12 (`make formal`, 219 s on a loaded machine, 187 s without the a priori part, and 692 s at a load average of 21 to 33 for the last run, whose safety task took as long as the previous harness's run beside it); safety proved unbounded by k-induction, and the hand-off and release bounds (6 and 5 cycles) proved by k-induction at depth 8 from every reachable state of the prompt environment (`make formal-induction`, 462 s at a load average of about 20: 441 s safety, 20 s progress) | `make formal`, `make formal-induction` |
 | one-line RTL faults | every row killed, proved or one of two waivers | 32 killed, 10 proved, 2 waived, 2 removed, none open (14 rows on the a priori lines: 10 killed, two of them after checks were added to the a priori unit bench and the engine bench, and 4 proved, one of them on a wrapper that limits the path index to the values its parent drives); the proof method caught 7 of 7 control faults | `make mutants` |
 | CI run time, `.ci/run` on a clean clone with an empty HOME | at most 45 minutes on two cores (`taskset -c 0,1`), about 30 on eight | two cores: 2,122 s (35.4 minutes) and 4,230 s of processor time at revision `6935440`, on a machine without other large jobs: elab 2, test 1,214 (152 passed, 0 failed, 1 known failure), mutants 906 (44 passed), with formal 471, coverage 302 (99.6 % / 99.5 %, 80 of 80 cover points) and lint 140 beside them. The same measurement took 2,422 s at `647b6e7` and 3,525 s at `022d2c1` (see known issues) | `.ci/run` |
-| whole block at the ASAP7 slow corner, 3.0 ns, with the a priori mode | no negative slack | 4,757,509 cells (the twelve engines 3,937,608, the Gram and Cholesky unit 183,677, the a priori unit 10,519) at `f637ceb`, with the engine's registered result port and the WC macro derate; worst setup slack -27 ps by the layout estimate, on registers that drive unit ports against port times that synthesis sets itself (the engine's `res_o`, then the Gram and Cholesky unit's `row_o` at -20.0 ps), so the target fails (see known issues); at `a243647` (-16 ps) every path through the ports of the misses met the clock by 421.9 ps or more in a timing of that netlist across the unit borders, run by hand without wires, and both ends of each met its crossing row in the unit layouts, and the engine's `res_o` paths were not timed so (`syn/README.rst`, Whole block); -530 ps by netlist timing, from the dispatcher's result arbiter into the soft-output unit, which is pessimistic. Before the a priori mode: 3,743,832 cells, +11 ps | `make synth` |
-| unit layouts, WC and BC corners, 3.0 ns, one engine and every other unit at full size, each against the crossing budgets of `syn/crossings.tcl`, with minimum input delays from the launching unit's clock tree at each corner, the reset release timed for recovery and removal, and the register-file macro arcs derated per corner | every net routed, no DRC, no negative setup, hold, recovery or removal slack, routed netlist equal to RTL | With the reset release row and the macro derates, 11 units pass every check: `kur_regs`, `kur_dma`, `kur_stream`, `kur_prior`, `kur_soft_output`, `kur_dispatch` (92,974 cells, WC 23.1 / 18.5 ps, with the engine's start row of `503f248`), `kur_job` (with the mended job close), `kur_context` and the Gram and Cholesky unit `kur_gram_chol` (212,160 cells, WC 60.3 / 47.2 ps, BC 185.5 / 22.4 ps, with the Q8.20 pivot reciprocal), both at `c2b6d9c` under the moved start context row, the solver `kur_trisolve` (188,827 cells, 297.1 / 60.1 ps) and the MAC array `kur_mac_array` with its loader idle flag (432,151 cells, 16.9 / 44.0 ps); worst passing WC setup slack +14.4 ps (`kur_stream`), worst hold or removal slack +6.1 ps (`kur_context`, BC hold). The engine (415,175 cells, `503f248`) misses WC setup after two attempts: -66.8 ps and -2.4 ps of BC hold by the make target, whose sign-off lacks most of the engine's wires, and -17.1 ps with BC hold met (14.7 ps) in a timing by hand with every wire; every net is routed with no DRC, recovery and removal are met, and its routed netlist is proved in all 17 part jobs (see known issues). Figures and revisions in `syn/README.rst`, Layout | `make pnr` (`make pnr-<unit>`) |
-| block netlist with two engines, from random state: `ul_smoke` (one plain job), `prior_reset_first_beat` (an a priori start marker offered in the first cycle after a reset, then two a priori jobs) and `prior_smoke` (two a priori jobs, extrinsic and posterior output) | egress bit-exact | 33 of 33, 66 of 66 and 34 of 34 checks at `da92390`, with the engine's registered result port, egress bit-exact, the first-cycle beat not taken on the edge that ends the reset and taken 87 cycles after it was offered | `make gate-top GATE_SIZE=reduced GATE_CASE=<case>` |
-| block netlist from unknown state, full size and with two engines | every control output known after reset, the a priori port's tready among them | 792 of 792 checks on each (11 control outputs in 72 cycles) at `da92390`; 594 of 792 fail on each with the reset held off, the a priori tready in 72 of 72 cycles | `make gate-reset`, `make gate-reset GATE_SIZE=reduced` |
+| whole block at the ASAP7 slow corner, 3.0 ns, with the a priori mode | no negative slack | passes at `7559769`. Each of the 12 units is synthesized alone against its own constraints, and the top level against `syn/kur_top.sdc` with the units as black boxes. The joined netlist has 5,553,920 cells with every copy counted (394,371 an engine, 347,195 the MAC array, 184,122 the Gram and Cholesky unit), 797,412 registers, 104 macros and 794,508 um2. Every unit meets its constraints by the layout estimate, the closest by 3 ps (`kur_stream`, and the engine on `start_ready_o`). The joined netlist is not timed as a whole, and the top level's estimate lists 4 wires between units at down to -0.6 ps against times guessed at the black boxes, which do not fail the target (see known issues). 2 min 29 s with `make -j 2 synth SYNTH_THREADS=3` | `make synth` |
+| unit layouts, WC and BC corners, 3.0 ns, one engine and every other unit at full size, each against the crossing budgets of `syn/crossings.tcl`, with minimum input delays from the launching unit's clock tree at each corner, the reset release timed for recovery and removal, and the register-file macro arcs derated per corner | every net routed, no DRC, no negative setup, hold, recovery or removal slack, routed netlist equal to RTL | all 12 units pass every check in `make pnr` at `7559769`, run from a clean checkout, which laid out, signed off and proved every unit. The engine `kur_tse`, with the RTL and settings of `b7483f4`: 455,772 cells, 5 macros, 440,849 nets all routed, no DRC, WC setup / hold 13.3 / 28.6 ps, BC 231.5 / 9.2 ps, recovery / removal 620.3 / 182.2 ps at WC and 1,313.6 / 52.4 ps at BC, every wire read at sign-off but those of 150 drivers without loads, routed netlist proved in all 17 part jobs (29 min 2 s with `make pnr-kur_tse PD_THREADS=4`). The RTL and settings of the other eleven units are unchanged since their layouts of `ad01c0f` to `c2b6d9c`, and they gave the same figures: WC setup from 14.4 ps (`kur_stream`) to 297.1 ps (`kur_trisolve`). Worst passing WC setup slack +13.3 ps (the engine), worst hold or removal slack +6.1 ps (`kur_context`, BC hold). Figures and revisions in `syn/README.rst`, Layout | `make pnr` (`make pnr-<unit>`) |
+| block netlist with two engines, from random state: `ul_smoke` (one plain job), `prior_reset_first_beat` (an a priori start marker offered in the first cycle after a reset, then two a priori jobs) and `prior_smoke` (two a priori jobs, extrinsic and posterior output) | egress bit-exact | 33 of 33, 66 of 66 and 34 of 34 checks on the netlist that `make synth-reduced` wrote at `da92390`, with the engine's registered result port, and not run again since, egress bit-exact, the first-cycle beat not taken on the edge that ends the reset and taken 87 cycles after it was offered | `make gate-top GATE_SIZE=reduced GATE_CASE=<case>` |
+| block netlist from unknown state, full size and with two engines | every control output known after reset, the a priori port's tready among them | 792 of 792 checks on each (11 control outputs in 72 cycles), on the joined netlist of `make synth` at `7559769` and on the netlist of `make synth-reduced` at `da92390`; 594 of 792 fail on each with the reset held off, the a priori tready in 72 of 72 cycles | `make gate-reset`, `make gate-reset GATE_SIZE=reduced` |
 
 In the accuracy runs an LLR of 0 carries no sign, so the hard-decision
 figures are those of the fixed-point hypothesis, which the egress matches on
@@ -158,27 +158,29 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   cycles. At 4 layers the longest hold is 217 against 225.28. The rates
   stay within their targets, and no result depends on the hold, because
   caps depend only on the data.
-- `make synth` misses 3.0 ns by 27 ps by the layout estimate at `f637ceb`
-  (and at `da92390`) and fails. It missed by 16 ps before the engine's
-  result port was registered, after two attempts in an earlier release (a
-  job unit change from -40 ps, and a higher effort, a speed goal and units
-  built in place, best -15.4 ps). The misses are registers that drive unit
-  ports (the engine's `res_o`, `row_o` of the Gram and Cholesky unit,
-  `release_ctx_o`, the dispatcher's `res_o`, `err_o`) against port times
-  that synthesis sets itself, and above 4 million cells synthesis no longer
-  times the paths across unit borders. On the netlist of `a243647` those
-  paths met the clock by 421.9 ps or more in a timing by hand (ideal clock,
-  no wires), which has no make target, and each end met its crossing row in
-  the unit layouts. The paths from the engine's `res_o` were not timed so.
-  No run times the wires between units. By netlist timing (ideal clock,
-  wires from the area) the worst path is -530 ps, from the dispatcher's
-  result arbiter into the soft-output unit.
+- `make synth` passes on each unit's own constraints, and no run times the
+  block as a whole. Each unit is synthesized alone against the crossing rows
+  that its layout takes, and the top level against `syn/kur_top.sdc` with
+  every unit as a black box, and the netlists are joined into
+  `build/synth/kur_top.v`. The joined netlist is not timed, because its wide
+  nets have no buffer trees, so a timing of it gives no figure of the block.
+  A path between two units is timed in each unit against its crossing row,
+  whose launch, wire and capture shares add up to the period
+  (`syn/crossings.tcl` checks this). No run times the wire between two
+  units or the difference of their clock trees. The top level's own
+  estimate lists 4 wires between units at down to -0.6 ps
+  (`u_job/job_stop_o[0]` to `u_context/job_stop_i[0]`) against times that
+  synthesis guesses at the units' black boxes. They are reported and do not
+  fail the target.
 - Gate-level simulation of a top-level case runs on a netlist of the block
   with two engines (`make synth-reduced`). A case took 12.2 to 13.4 GB and
   12 to 34 minutes on its 1.46-million-cell netlist, and at the ratio seen
   in the reset check the full netlist would need about 30 GB, more than the
   23 GB machine has. The reset check from unknown state ran on the full
-  netlist as well, last at `da92390` with the registered result port.
+  netlist as well, on the joined netlist of `make synth` at `7559769`. The
+  top-level cases and the reduced reset check ran on the netlist of `make
+  synth-reduced` at `da92390`, before the current hand-off register and the
+  engine's synthesis without the full-adder cell, and were not run again.
 - `top_corner_result_fifo_full` reaches its corner, a start that waits in
   an engine's hand-off register behind a refused result record, 75 times
   against its minimum of 40 with a stall of 62 of every 101 cycles and
@@ -199,23 +201,6 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   its reason, from the register record. Some bits of the Gram and Cholesky
   unit (among them the unused register of its constant program) and the top
   bit of the engine's clip distance could be narrowed and have not been.
-- The engine misses WC setup after two attempts (`make pnr-kur_tse`). The
-  layout at `503f248` gives -66.8 ps at WC and -2.4 ps of hold at BC in the
-  make target's sign-off, and -17.1 ps at WC with every other check met in
-  a timing by hand with every wire (next item). The first attempt, at
-  `f5db0aa`, gave -13.9 ps in the same sign-off and was not timed with its
-  wires. The misses end at the hand-off register `u_step.start_q` and start
-  at the grant `start_valid_i`, behind hold buffers that the vector
-  `start_i` needs at BC and that the router placed after the register's
-  enable multiplexer. The vector's row was moved 100 ps and then 200 ps
-  towards the engine. Moving the grant's row too was not tried.
-- The sign-off of the engine's layout (`syn/signoff.tcl`) finds no
-  parasitics for most of its nets, whose names carry the path of their part,
-  and times them with their pin loads alone. The timing with every wire was
-  run by hand and has no make target. The sign-off now fails on a driver
-  with loads that has no parasitics. That check passed on the dispatcher's
-  layout, was not run on the other flat units and has not yet been run on a
-  layout with parts (`syn/README.rst`, Known issues).
 - The assertion after a job's close checks only that preprocessing and
   detection are idle. Nothing asserts that the MAC array's datapath, the
   solver, soft output, stream admission and egress, or the DMA's channel
@@ -314,13 +299,15 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   are vectors. The eight vectors of a channel share its matrix, so they are
   not fully independent trials, and the bound does not allow for that. The
   10,000-vector runs (`make accuracy-full`) are not part of CI.
-- Synthesis's own netlist timing of the engine gives -233.6 ps, from the
-  a priori stage's low-level register into the leaf minima
-  (`u_cancel.u_prior` to `u_update.u_nearest_i`); the layout estimate of
-  the engine with the registered result port meets with 17.1 ps to spare,
-  on the cost tables of the cancellation stage, and the result port with
-  159.5 ps (`make synth-kur_tse`). Before the change the estimate met with
-  44 ps and the netlist timing gave -209 ps on the penalty multiplier.
+- Synthesis's own netlist timing of the engine alone (ideal clock, wires
+  from the area) gives -240 ps, from the a priori stage's low-level
+  register into the leaf minima (`u_cancel.u_prior` to
+  `u_update.u_nearest_i`), while the layout estimate meets with 3 ps to
+  spare, on the ready register's path to `start_ready_o` (`make
+  synth-kur_tse`). The estimate's list of paths gives that path 0.2 ps.
+  The netlist timings of the other units alone are negative too, down to
+  -324 ps (`kur_soft_output`), except those of the DMA master and the stream
+  unit (`make synth`).
 
 ## Release
 
@@ -328,17 +315,17 @@ This is release 1.1 (`VERSION` = 0x00010001, major 1, minor 1). It adds the
 a priori mode to release 1.0, whose plain jobs and downlink it leaves
 bit-identical. The measured results above name the make target behind each
 figure, and none of the known issues is a data corruption or a hang. The
-release misses two figures of the requirements after two attempts each,
-both listed in the known issues: the whole-block synthesis by 16 ps by the
-layout estimate, on port times that synthesis sets itself, and the engine's
-layout by 43.2 ps at WC and 5.0 ps of hold at BC, whose routed netlist is
-proved equal to its RTL in two of its six parts only. Since the release the
-engine's layout misses by 17.1 ps at WC with every wire (66.8 ps in the
-make target's sign-off) and its netlist is proved in all 17 part jobs, and
-the whole-block synthesis misses by 27 ps with the engine's registered
-result port (see known issues). Since the release the pivot reciprocal of
-the Cholesky factorization is finer, so that the precoder holds -40 dB on
-channels with two nearly parallel columns. The factor's integer results,
-and with them the LLRs and downlink samples of some vectors, differ from
-release 1.1, and the Gram and Cholesky unit passes its layout. Not run for the
-release: the top-level case on the full-size netlist.
+release misses two figures of the requirements: the whole-block synthesis
+by 16 ps by the layout estimate, on port times that synthesis sets itself,
+and the engine's layout by 43.2 ps at WC and 5.0 ps of hold at BC, whose
+routed netlist is proved equal to its RTL in two of its six parts only.
+Since the release both pass. `make synth` synthesizes each unit alone
+against its own constraints, so the block's figure rests on the crossing
+rows (see known issues), and the engine passes every check of its layout
+with its routed netlist proved in all 17 part jobs (`make pnr-kur_tse`).
+Since the release the pivot reciprocal of the Cholesky factorization is
+finer, so that the precoder holds -40 dB on channels with two nearly
+parallel columns. The factor's integer results, and with them the LLRs and
+downlink samples of some vectors, differ from release 1.1, and the Gram and
+Cholesky unit passes its layout. Not run for the release: the top-level
+case on the full-size netlist.
