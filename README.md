@@ -305,6 +305,12 @@ floating-point ML leave the egress with LLR 0 on the differing bits.
   `u_update.u_nearest_i`), while the layout estimate meets with 3 ps to
   spare, on the ready register's path to `start_ready_o` (`make
   synth-kur_tse`). The estimate's list of paths gives that path 0.2 ps.
+  The ready register drives that port and, through one inverter, the
+  enables of the hand-off register's 230 bits, and synthesis joins a copy of
+  a register with its original. On trial rewrites of the cost sum, outside
+  the repository, the same path came out between -152 and +88 ps by the
+  estimate, so a change elsewhere in the engine can make `make synth` fail
+  there. The engine's layout meets it.
   The netlist timings of the other units alone are negative too, down to
   -324 ps (`kur_soft_output`), except those of the DMA master and the stream
   unit (`make synth`).
