@@ -132,7 +132,7 @@ step.
 | one-line RTL faults | every row killed, proved or one of two waivers | 32 killed, 10 proved, 2 waived, 2 removed, none open (14 rows on the a priori lines: 10 killed, two of them after checks were added to the a priori unit bench and the engine bench, and 4 proved, one of them on a wrapper that limits the path index to the values its parent drives); the proof method caught 7 of 7 control faults | `make mutants` |
 | CI run time, `.ci/run` on a clean clone with an empty HOME | at most 45 minutes on two cores (`taskset -c 0,1`), about 30 on eight | two cores: 2,122 s (35.4 minutes) and 4,230 s of processor time at revision `6935440`, on a machine without other large jobs: elab 2, test 1,214 (152 passed, 0 failed, 1 known failure), mutants 906 (44 passed), with formal 471, coverage 302 (99.6 % / 99.5 %, 80 of 80 cover points) and lint 140 beside them. The same measurement took 2,422 s at `647b6e7` and 3,525 s at `022d2c1` (see known issues) | `.ci/run` |
 | whole block at the ASAP7 slow corner, 3.0 ns, with the a priori mode | no negative slack | passes at `7559769`. Each of the 12 units is synthesized alone against its own constraints, and the top level against `syn/kur_top.sdc` with the units as black boxes. The joined netlist has 5,553,920 cells with every copy counted (394,371 an engine, 347,195 the MAC array, 184,122 the Gram and Cholesky unit), 797,412 registers, 104 macros and 794,508 um2. Every unit meets its constraints by the layout estimate, the closest by 3 ps (`kur_stream`, and the engine on `start_ready_o`). The joined netlist is not timed as a whole, and the top level's estimate lists 4 wires between units at down to -0.6 ps against times guessed at the black boxes, which do not fail the target (see known issues). 2 min 29 s with `make -j 2 synth SYNTH_THREADS=3` | `make synth` |
-| unit layouts, WC and BC corners, 3.0 ns, one engine and every other unit at full size, each against the crossing budgets of `syn/crossings.tcl`, with minimum input delays from the launching unit's clock tree at each corner, the reset release timed for recovery and removal, and the register-file macro arcs derated per corner | every net routed, no DRC, no negative setup, hold, recovery or removal slack, routed netlist equal to RTL | all 12 units pass every check in `make pnr` at `7559769`, run from a clean checkout, which laid out, signed off and proved every unit. The engine `kur_tse`, with the RTL and settings of `b7483f4`: 455,772 cells, 5 macros, 440,849 nets all routed, no DRC, WC setup / hold 13.3 / 28.6 ps, BC 231.5 / 9.2 ps, recovery / removal 620.3 / 182.2 ps at WC and 1,313.6 / 52.4 ps at BC, every wire read at sign-off but those of 150 drivers without loads, routed netlist proved in all 17 part jobs (29 min 2 s with `make pnr-kur_tse PD_THREADS=4`). The RTL and settings of the other eleven units are unchanged since their layouts of `ad01c0f` to `c2b6d9c`, and they gave the same figures: WC setup from 14.4 ps (`kur_stream`) to 297.1 ps (`kur_trisolve`). Worst passing WC setup slack +13.3 ps (the engine), worst hold or removal slack +6.1 ps (`kur_context`, BC hold). Figures and revisions in `syn/README.rst`, Layout | `make pnr` (`make pnr-<unit>`) |
+| unit layouts, WC and BC corners, 3.0 ns, one engine and every other unit at full size, each against the crossing budgets of `syn/crossings.tcl`, with minimum input delays from the launching unit's clock tree at each corner, the reset release timed for recovery and removal, and the register-file macro arcs derated per corner | every net routed, no DRC, no negative setup, hold, recovery or removal slack, routed netlist equal to RTL | all 12 units pass every check in `make pnr` at `5c8fdee`, run from a clean checkout, which laid out, signed off and proved every unit. The engine `kur_tse`, with the RTL and settings of `b7483f4`: 455,772 cells, 5 macros, 440,849 nets all routed, no DRC, WC setup / hold 13.3 / 28.6 ps, BC 231.5 / 9.2 ps, recovery / removal 620.3 / 182.2 ps at WC and 1,313.6 / 52.4 ps at BC, every wire read at sign-off but those of 150 drivers without loads, routed netlist proved in all 17 part jobs (29 min 2 s with `make pnr-kur_tse PD_THREADS=4`). The RTL and settings of the other eleven units are unchanged since their layouts of `ad01c0f` to `c2b6d9c`, and they gave the same figures: WC setup from 14.4 ps (`kur_stream`) to 297.1 ps (`kur_trisolve`). Worst passing WC setup slack +13.3 ps (the engine), worst hold or removal slack +6.1 ps (`kur_context`, BC hold). Figures and revisions in `syn/README.rst`, Layout | `make pnr` (`make pnr-<unit>`) |
 | block netlist with two engines, from random state: `ul_smoke` (one plain job), `prior_reset_first_beat` (an a priori start marker offered in the first cycle after a reset, then two a priori jobs) and `prior_smoke` (two a priori jobs, extrinsic and posterior output) | egress bit-exact | 33 of 33, 66 of 66 and 34 of 34 checks on the netlist that `make synth-reduced` wrote at `da92390`, with the engine's registered result port, and not run again since, egress bit-exact, the first-cycle beat not taken on the edge that ends the reset and taken 87 cycles after it was offered | `make gate-top GATE_SIZE=reduced GATE_CASE=<case>` |
 | block netlist from unknown state, full size and with two engines | every control output known after reset, the a priori port's tready among them | 792 of 792 checks on each (11 control outputs in 72 cycles), on the joined netlist of `make synth` at `7559769` and on the netlist of `make synth-reduced` at `da92390`; 594 of 792 fail on each with the reset held off, the a priori tready in 72 of 72 cycles | `make gate-reset`, `make gate-reset GATE_SIZE=reduced` |
 
